@@ -388,7 +388,8 @@ Offset   Name          Type    Reset       Fields
 0x004    APPLY         W1S     0x0         [0] APPLY, reads 1 until the apply point
 0x008    MODE          SH      0x0         [0] PERIODIC
 0x00C    STATUS        mixed   0x0         [0] ALERT_PERIODIC (W1C), [1] PRD_LATE (W1C),
-                                           [2] RD_UNEXPECTED (W1C), [8] EPISODE (RO),
+                                           [2] RD_UNEXPECTED (W1C), [3] QUOTA_OVER (W1C),
+                                           [8] EPISODE (RO),
                                            [9] WRITE_MODE (RO), [10] PERIODIC_LIVE (RO),
                                            [11] APPLY_PENDING (RO)
 0x010    SCHED         CFG     0x00040818  [5:0] WQ_HIGH (24), [13:8] WQ_LOW (8),
@@ -400,6 +401,8 @@ Offset   Name          Type    Reset       Fields
 0x01C    REF           CFG     0x440       [0] SAME_BANK, [6:4] POSTPONE (4), [10:8] PULLIN (4)
 0x020    PRD_PERIOD    CFG     0x2AA       [15:0] periodic RFM period in cycles (682)
 0x024    PRD_CFG       CFG     0x0520      [7:0] QUIET (32), [15:8] ACT_CAP (5)
+0x028    PRD_ROT       SH      0x4         [3:0] ROT_LEN, periodic rotation length in RFM
+                                           periods, 1 to 8 (0 is stored as 1, above 8 as 8)
 0x03C    ID            RO      0x485A0100  Block identifier and version
 =======  ============  ======  ==========  ===============================================
 
@@ -467,6 +470,9 @@ Offset   Name          Type    Reset       Fields
 +0x04    DOM_CAPS      SH      0x0810      [6:0] RD_CAP (16), [13:8] WR_CAP (8)
 +0x08    DOM_BUDGET    SH      0x0         [7:0] activations per bank per interval, 0 = none
 +0x0C    DOM_STARVE    SH      0x400       [15:0] starvation threshold in cycles
++0x10    DOM_PRD       SH      see text    [7:0] QUOTA (1), periodic ACTs per bank per RFM
+                                           period, 0 is stored as 1, [18:16] PHASE
+                                           (d modulo 4)
 =======  ============  ======  ==========  ===============================================
 
 6.5 Counters

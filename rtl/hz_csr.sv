@@ -40,15 +40,17 @@ module hz_csr
     input logic                      i_evt_prd_rfm,
     input logic                      i_evt_alert_periodic,
     input logic                      i_prd_late,
+    input logic                      i_quota_over,
     input logic                      i_rd_unexpected
 );
 
   import hz_csr_pkg::*;
 
-  localparam int NUM_FLAGS = 3;
+  localparam int NUM_FLAGS = 4;
   localparam int FLAG_ALERT = 0;
   localparam int FLAG_LATE = 1;
   localparam int FLAG_UNEXP = 2;
+  localparam int FLAG_QUOTA = 3;
   localparam int STATUS_EPISODE_BIT = 8;
   localparam int STATUS_WRMODE_BIT = 9;
   localparam int STATUS_PERIODIC_BIT = 10;
@@ -251,6 +253,7 @@ module hz_csr
   assign flag_events[FLAG_ALERT] = i_evt_alert_periodic;
   assign flag_events[FLAG_LATE] = i_prd_late;
   assign flag_events[FLAG_UNEXP] = i_rd_unexpected;
+  assign flag_events[FLAG_QUOTA] = i_quota_over;
 
   assign flag_clear    = {NUM_FLAGS{wr_done && hit_status && i_apb_pstrb[0]}} &
                          i_apb_pwdata[NUM_FLAGS-1:0];
@@ -626,6 +629,7 @@ module hz_csr
     o_ctrl.prd_period     = prd_period_r;
     o_ctrl.prd_quiet      = prd_quiet_r;
     o_ctrl.prd_act_cap    = prd_act_cap_r;
+    o_ctrl.prd_rot_len    = PRD_ROT_W'(PRD_ROT_RESET);
   end
 
   assign o_dom_cfg = dom_live_r;

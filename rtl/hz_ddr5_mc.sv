@@ -209,6 +209,14 @@ module hz_ddr5_mc
   bank_idx_t               throttle_set_bank;
   logic [NUM_DOMAINS-1:0]  dom_at_budget;
 
+  logic [NUM_DOMAINS*NUM_BANKS-1:0] at_quota;
+  logic                    quota_set_valid;
+  domain_t                 quota_set_domain;
+  bank_idx_t               quota_set_bank;
+  logic [NUM_RANKS-1:0]    quota_clear;
+  logic [NUM_RANKS*NUM_DOMAINS-1:0] off_phase;
+  logic                    evt_quota_over;
+
   // Accounting events
   logic [NUM_DOMAINS-1:0]  evt_alert;
   logic                    evt_stall_valid;
@@ -319,6 +327,12 @@ module hz_ddr5_mc
     .i_throttle_set_domain (throttle_set_domain),
     .i_throttle_set_bank   (throttle_set_bank),
     .i_interval_start      (interval_start),
+    .i_at_quota            (at_quota),
+    .i_quota_set_valid     (quota_set_valid),
+    .i_quota_set_domain    (quota_set_domain),
+    .i_quota_set_bank      (quota_set_bank),
+    .i_quota_clear         (quota_clear),
+    .i_off_phase           (off_phase),
     .o_rq_entry            (rq_entry),
     .o_wq_entry            (wq_entry),
     .o_rq_older            (rq_older),
@@ -442,6 +456,12 @@ module hz_ddr5_mc
     .o_throttle_set_domain (throttle_set_domain),
     .o_throttle_set_bank   (throttle_set_bank),
     .o_dom_at_budget       (dom_at_budget),
+    .o_at_quota            (at_quota),
+    .o_quota_set_valid     (quota_set_valid),
+    .o_quota_set_domain    (quota_set_domain),
+    .o_quota_set_bank      (quota_set_bank),
+    .o_quota_clear         (quota_clear),
+    .o_off_phase           (off_phase),
     .o_evt_alert           (evt_alert),
     .o_evt_stall_valid     (evt_stall_valid),
     .o_evt_stall_domain    (evt_stall_domain),
@@ -449,7 +469,8 @@ module hz_ddr5_mc
     .o_evt_rfm_domain      (evt_rfm_domain),
     .o_evt_episode         (evt_episode),
     .o_evt_prd_rfm         (evt_prd_rfm),
-    .o_evt_alert_periodic  (evt_alert_periodic)
+    .o_evt_alert_periodic  (evt_alert_periodic),
+    .o_evt_quota_over      (evt_quota_over)
   );
 
   hz_csr u_csr (
@@ -482,6 +503,7 @@ module hz_ddr5_mc
     .i_evt_prd_rfm        (evt_prd_rfm),
     .i_evt_alert_periodic (evt_alert_periodic),
     .i_prd_late           (prd_late),
+    .i_quota_over         (evt_quota_over),
     .i_rd_unexpected      (rd_unexpected)
   );
 

@@ -95,7 +95,7 @@ module hz_dfi_if_issue
       issued1_nxt.slot.row = i_row_grant.is_act ? row_entry.row : '0;
       issued1_nxt.slot.phase = ROW_PHASE;
       issued1_nxt.slot.trace.valid = 1'b1;
-      issued1_nxt.slot.trace.domain = row_entry.domain;
+      issued1_nxt.slot.trace.domain = row_entry.charge;
       issued1_nxt.from_queue = 1'b1;
       issued1_nxt.is_write = i_row_grant.is_write;
       issued1_nxt.entry = i_row_grant.entry;

@@ -208,6 +208,10 @@ package hz_pkg;
   // ===========================================================================
   // Global control (live values)
   // ===========================================================================
+  localparam int PRD_ROT_W   = 4;
+  localparam int PRD_PHASE_W = 3;
+  localparam int QUOTA_W     = 8;
+
   typedef enum logic [1:0] {
     RFM_CNT_1 = 2'd0,
     RFM_CNT_2 = 2'd1,
@@ -231,6 +235,7 @@ package hz_pkg;
     logic [CYC_W-1:0] prd_period;     // periodic RFM period, cycles
     logic [7:0]       prd_quiet;      // periodic quiet window, cycles
     logic [7:0]       prd_act_cap;    // periodic ACT cap per bank per period
+    logic [PRD_ROT_W-1:0] prd_rot_len; // periodic rotation length in RFM periods, 1 to 8
   } ctrl_cfg_t;
 
   // ===========================================================================
@@ -246,7 +251,12 @@ package hz_pkg;
     logic [WQ_CNT_W-1:0] wr_cap;
     logic [BUDGET_W-1:0] budget;      // 0 means no budget
     logic [CYC_W-1:0]    starve;      // cycles
+    logic [QUOTA_W-1:0]  prd_quota;   // periodic ACTs per bank per RFM period, at least 1
+    logic [PRD_PHASE_W-1:0] prd_phase; // periodic rotation phase
   } dom_cfg_t;
+
+  // The phase resets to the domain index modulo PRD_ROT_RESET, set by the CSRs
+  localparam int PRD_ROT_RESET = 4;
 
   localparam dom_cfg_t DOM_CFG_RESET = '{
     enable: 1'b1,
@@ -254,7 +264,9 @@ package hz_pkg;
     rd_cap: 7'd16,
     wr_cap: 6'd8,
     budget: 8'd0,
-    starve: 16'd1024
+    starve: 16'd1024,
+    prd_quota: 8'd1,
+    prd_phase: 3'd0
   };
 
   // ===========================================================================
@@ -263,6 +275,7 @@ package hz_pkg;
   typedef struct packed {
     logic                 pending;   // valid, no error, column command not yet issued
     domain_t              domain;
+    domain_t              charge;    // domain whose budget and counters an ACT is charged to
     bank_idx_t            bank;
     logic [ROW_W-1:0]     row;
     logic [COL_BURST_W-1:0] col;
@@ -322,6 +335,7 @@ package hz_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_REF         = 12'h01C;
   localparam logic [APB_ADDR_W-1:0] REG_PRD_PERIOD  = 12'h020;
   localparam logic [APB_ADDR_W-1:0] REG_PRD_CFG     = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_PRD_ROT     = 12'h028;
   localparam logic [APB_ADDR_W-1:0] REG_ID          = 12'h03C;
   localparam logic [APB_ADDR_W-1:0] REG_TIMING_BASE = 12'h040;   // 29 words, order of timing_cfg_t
   localparam int                    NUM_TIMING_REGS = 29;

@@ -29,6 +29,14 @@ module hz_prac
     output bank_idx_t                             o_throttle_set_bank,
     output logic      [          NUM_DOMAINS-1:0] o_dom_at_budget,
 
+    // Periodic quotas
+    output logic      [NUM_DOMAINS*NUM_BANKS-1:0] o_at_quota,
+    output logic                                  o_quota_set_valid,
+    output domain_t                               o_quota_set_domain,
+    output bank_idx_t                             o_quota_set_bank,
+    output logic      [            NUM_RANKS-1:0] o_quota_clear,
+    output logic      [NUM_RANKS*NUM_DOMAINS-1:0] o_off_phase,
+
     // Accounting events
     output logic    [NUM_DOMAINS-1:0] o_evt_alert,
     output logic                      o_evt_stall_valid,
@@ -37,7 +45,8 @@ module hz_prac
     output domain_t                   o_evt_rfm_domain,
     output logic                      o_evt_episode,
     output logic                      o_evt_prd_rfm,
-    output logic                      o_evt_alert_periodic
+    output logic                      o_evt_alert_periodic,
+    output logic                      o_evt_quota_over
 );
 
   // ===========================================================================
@@ -144,6 +153,17 @@ module hz_prac
       .o_throttle_set_bank  (o_throttle_set_bank),
       .o_dom_at_budget      (o_dom_at_budget)
   );
+
+  // ===========================================================================
+  // Periodic quotas
+  // ===========================================================================
+  assign o_at_quota         = '0;
+  assign o_quota_set_valid  = 1'b0;
+  assign o_quota_set_domain = '0;
+  assign o_quota_set_bank   = '0;
+  assign o_quota_clear      = '0;
+  assign o_off_phase        = '0;
+  assign o_evt_quota_over   = 1'b0;
 
   // ===========================================================================
   // Periodic RFM grid

@@ -45,6 +45,14 @@ module hz_req_queue
     input bank_idx_t                             i_throttle_set_bank,
     input logic                                  i_interval_start,
 
+    // Periodic quotas
+    input logic      [NUM_DOMAINS*NUM_BANKS-1:0] i_at_quota,
+    input logic                                  i_quota_set_valid,
+    input domain_t                               i_quota_set_domain,
+    input bank_idx_t                             i_quota_set_bank,
+    input logic      [            NUM_RANKS-1:0] i_quota_clear,
+    input logic      [NUM_RANKS*NUM_DOMAINS-1:0] i_off_phase,
+
     // Queue state
     output entry_t                   o_rq_entry     [RQ_DEPTH],
     output entry_t                   o_wq_entry     [WQ_DEPTH],
@@ -208,6 +216,8 @@ module hz_req_queue
                         i_issued0.slot.trace, i_issued1.slot.col, i_issued1.slot.phase,
                         i_issued1.slot.trace, i_issued1.from_queue, i_issued1.is_write,
                    i_issued1.entry});
+    unused_bus = unused_bus ^ (^{i_at_quota, i_quota_set_valid, i_quota_set_domain,
+                                 i_quota_set_bank, i_quota_clear, i_off_phase});
   end
 
   assign col_on_bus = i_issued0.slot.valid && is_col_cmd(

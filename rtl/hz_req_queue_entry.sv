@@ -234,6 +234,7 @@ module hz_req_queue_entry
   // ===========================================================================
   assign o_entry.pending  = pending_r;
   assign o_entry.domain   = domain_r;
+  assign o_entry.charge   = domain_r;
   assign o_entry.bank     = bank;
   assign o_entry.row      = addr_r.row;
   assign o_entry.col      = addr_r.col;
