@@ -25,7 +25,7 @@ SLANG_WAIVERS := -Wno-unused-but-set-variable -Wno-unused-package-parameter -Wno
 ELAB_CHECKS = tee -q -o $(BUILD)/elab/latches.txt select -list t:\$$dlatch t:\$$adlatch \
               t:\$$dlatchsr t:\$$sr; tee -o $(BUILD)/elab/check.txt check -noinit
 
-.PHONY: all lint elab test test-unit test-top model formal synth mutants clean
+.PHONY: all lint elab test test-unit test-top top-bin model formal synth mutants clean
 
 all: lint elab test
 
@@ -58,12 +58,14 @@ unit-%:
 	  || { tail -40 $(BUILD)/unit/$*/build.log; echo "FAIL unit_$*_build" > $(BUILD)/results/unit_$*.txt; exit 1; }
 	bash dv/unit/$*/run.sh $(BUILD)/unit/$*/obj/tb_$* $(BUILD)/results/unit_$*.txt
 
-test-top:
+test-top: top-bin
+	bash dv/tb/run.sh $(BUILD)/top/obj/tb_top $(BUILD)/results/top.txt
+
+top-bin:
 	mkdir -p $(BUILD)/top $(BUILD)/results
 	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top/obj -f $(RTL_F) -f dv/tb/tb.f \
 	  --top-module tb_top -o tb_top > $(BUILD)/top/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/top/build.log; echo "FAIL top_build" > $(BUILD)/results/top.txt; exit 1; }
-	bash dv/tb/run.sh $(BUILD)/top/obj/tb_top $(BUILD)/results/top.txt
 
 # -----------------------------------------------------------------------------
 # Protocol models (outside CI)

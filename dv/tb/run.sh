@@ -12,7 +12,7 @@ mkdir -p "$logs" "$(dirname "$result")"
 logs=$(readlink -f "$logs")
 
 # Test lists: one line per run, test name, seed and plusargs
-list=$(cat "$(dirname "$0")"/tests_*.list | grep -v '^#')
+list=$(cat "$(dirname "$0")"/tests_*.list | grep -v '^#' | grep -E "^(${TESTS:-.*})( |$)")
 
 run_one() {
   local test=$1 seed=$2
