@@ -480,10 +480,10 @@ Offset   Name          Type    Reset       Fields
 
 Counters are 64 bits wide. Each has a low word at its offset and a high word four bytes above.
 A read of the low word returns it and copies the high word into a snapshot, which a read of the
-high word returns. A write to either word clears the counter, and an event in the cycle of the
-clear is not counted. A read of a high word returns the snapshot only when the last low-word read
-was of the same counter and the counter has not been cleared since, and returns the live high word
-otherwise. Domain ``d`` has its counters at 0x400 + 0x40 x d, and the global counters are at 0x800.
+high word returns. A write to either word clears the counter. A read of a high word returns the
+snapshot only when the last low-word read was of the same counter and the counter has not been
+cleared since, and returns the live high word otherwise. Domain ``d`` has its counters at
+0x400 + 0x40 x d, and the global counters are at 0x800. The following table lists the counters.
 
 =======  ============  =================================================================
 Offset   Name          Counts
@@ -491,12 +491,38 @@ Offset   Name          Counts
 +0x00    ACT           ACT commands charged to the domain
 +0x08    ALERT         ABO episodes whose attribution window held the domain
 +0x10    STALL         Episode stall cycles charged to the domain
-+0x18    RFM           Episode RFMab commands charged to the domain
++0x18    RFM           RFMab commands inside demand episodes charged to the domain
 +0x20    BYTES         Bytes served, 64 per column command
-0x800    PRD_RFM       Periodic RFMab commands (global)
+0x800    PRD_RFM       RFMab commands outside demand episodes (global)
 0x808    REF           REFab and REFsb commands (global)
-0x810    EPISODE       ABO episodes (global)
+0x810    EPISODE       ABO episodes, follow-on episodes and periodic holds included (global)
 =======  ============  =================================================================
+
+Every event is counted in one exact cycle. Cycles are numbered as on the ports: a command is in
+cycle t when ``o_cmd0_valid`` or ``o_cmd1_valid`` shows it, and an episode starts in cycle s, which
+is f + 3 for an ALERT_n first sampled low in cycle f while no episode is active. The episode
+timeline, the window of ALERT and the charged domain of STALL and RFM are specified in Refresh,
+RFM and ALERT Back-Off, sections 3.3, 4.1, 4.2 and 6.3. The following table gives the cycle in which each event is counted.
+
+=========  ====================================================  =================
+Counter    Event                                                 Counted in cycle
+=========  ====================================================  =================
+ACT        ACT on slot 1 with ``trace_valid`` in cycle t         t
+BYTES      RD, RDA, WR or WRA on slot 0 with ``trace_valid`` in  t
+           cycle t
+REF        REFab or REFsb on slot 1 in cycle t                   t
+RFM        RFMab on slot 1 in cycle t inside a demand episode    t + 1
+PRD_RFM    Any other RFMab on slot 1 in cycle t                  t + 1
+EPISODE    Episode start in cycle s                              s
+ALERT      Episode start in cycle s, each domain of the window   s + 1
+STALL      Each cycle y in which activations are stopped         y + 1
+=========  ====================================================  =================
+
+A read returns the counter as it is in the setup phase of the access, or in the first access
+cycle when the setup phase fell in reset. A low-word read whose setup phase is in cycle p returns
+every event counted in cycles up to p - 1, and its snapshot holds the high word of the same
+value. A clear whose access phase is in cycle a takes effect at the end of that cycle, so an event
+counted in cycle a is lost and an event counted in cycle a + 1 is kept.
 
 6.6 Apply point
 ---------------

@@ -192,7 +192,50 @@ detection cycle of every episode that finds no episode active in demand mode,
 counts every cycle, and stops at the first RFMab on the issued bus. An immediate
 assertion and a concurrent assertion check that it never exceeds 63. Episodes
 that start within the post-reset quiet time, and stop bounds above 34, are
-exempt.
+exempt. The monitor also starts, at 1, in the cycle after a periodic hold
+becomes a demand episode (section 6.3).
+
+3.3 Episode timeline
+--------------------
+
+The episode state is a function of ``i_alert_n``, the RFMab commands on slot 1
+and the configuration alone, so the cycles below can be predicted from the
+ports. Cycles are numbered as in section 4.1, and ``i_alert_n`` is in cycle f
+when the clock edge that ends cycle f samples it. B is ``stop_bound``, S is
+``abo_settle`` and N is tRFM in cycles (T_RFM / 8 rounded up, 123 at 980 nCK).
+The following table gives the timeline of an episode that finds no episode
+active, f being the first cycle with ``i_alert_n`` low.
+
+=============================================  ===================================
+Event                                          Cycle
+=============================================  ===================================
+Episode start s, ``o_episode_active`` set      f + 3
+First RFM request (arm), both ranks            f + 3
+Second RFM request (drain)                     f + 2 + B for B of 2 or more,
+                                               f + 4 otherwise
+``o_act_stop`` set                             f + 3 + B
+End check e                                    See below
+``o_act_stop`` and ``o_episode_active`` clear  e + 1, if ``i_alert_n`` was high
+                                               in cycle e - 2
+=============================================  ===================================
+
+The end check e is the first cycle after the drain request such that every
+RFMab that the episode requested is on slot 1 by cycle e - S - N - 1 and no
+other RFMab is on slot 1 in cycles e - S - N through e + 2. It is normally the
+episode's last RFMab plus N + S + 1. The upper end e + 2 matters only for an
+RFMab that is decided during the settle time, such as a scheduled RFM after a
+switch to periodic mode, which the engine sees two cycles before it reaches the
+bus and which restarts the settle time.
+
+If ``i_alert_n`` was low in cycle e - 2, a follow-on episode starts in
+s = e + 1. It has no stop bound, so ``o_act_stop`` stays high, and its two RFM
+requests are in e + 1 and e + 2. It then runs from its drain request as above.
+A follow-on keeps the charged domain of the episode it follows, but counts as an
+episode and charges ALERT events of its own.
+
+The stall cycles of an episode are the cycles from f + 3 + B to e in which
+``o_act_stop`` is high, e - f - 2 - B of them for an isolated episode, and a
+chain of follow-on episodes continues the count without a gap.
 
 4 Attribution and budgets
 =========================
@@ -200,33 +243,110 @@ exempt.
 4.1 Accounting events
 ---------------------
 
-The engine keeps the domains of the last eight ACTs on the issued bus (any
-rank). The following table gives the events and the domain each one charges.
+Every event below is derived from slot 1 and from the episode timeline of
+section 3.3. Cycles are numbered as on the ports: a command is in cycle t when
+``o_cmd1_valid`` shows it, and s is the cycle in which an episode starts
+(f + 3 for an episode that finds no episode active). The following table gives
+each event, the cycle in which ``hz_prac`` asserts it and the domain it
+charges.
 
-========================  ==================================  =================================
-Output                    When                                Domain
-========================  ==================================  =================================
-``o_evt_alert[d]``        Cycle after each episode start      Every domain in the eight-ACT window
-``o_evt_stall_valid``     Every cycle with ``o_act_stop``     Charged domain of the episode
-``o_evt_rfm_valid``       Each RFMab on the bus in a demand   Charged domain of the episode
-                          episode
-``o_evt_prd_rfm``         Each other RFMab on the bus         None
-``o_evt_episode``         Each episode start, follow-on       None
-                          included
-``o_evt_alert_periodic``  Episode start in periodic mode      None
-========================  ==================================  =================================
+========================  ===========================  =================================
+Output                    Cycle                        Domain
+========================  ===========================  =================================
+``o_evt_episode``         s, for every episode start   None
+                          (follow-on included)
+``o_evt_alert[d]``        s + 1, for every episode     Each domain of the window
+                          start
+``o_evt_stall_valid``     y + 1 for each cycle y with  Charged domain of the episode
+                          ``o_act_stop`` high
+``o_evt_rfm_valid``       t + 1 for an RFMab in cycle  Charged domain of the episode
+                          t inside a demand episode
+``o_evt_prd_rfm``         t + 1 for every other RFMab  None
+``o_evt_alert_periodic``  s, for a periodic hold       None
+========================  ===========================  =================================
 
-The charged domain is the domain with the largest activation count on one bank
-since the last RFMab of that bank's rank, taken when the episode starts. Counts
-of the last two cycles before the start are still in the update pipeline and do
-not take part. A tie goes to the pair that reached the count last. With no
-activation since the last RFM the newest domain of the window is charged, and a
-follow-on episode keeps the charged domain of the episode it follows. These
-counts sit in their own 128 x 64 RAM, separate from the budget counts, so that
-one domain hammering a bank is charged even while other domains activate more
-often across many banks.
+The window is the last eight ACTs on slot 1 (either rank) in cycles up to
+s - 1, which is f + 2 for an episode that finds no episode active, f being the
+cycle in which ALERT_n was first sampled low. The window therefore ends three
+cycles later than the commands that choose the charged domain (section 4.2).
+A demand episode covers the cycles from its start s to its end check e
+(section 3.3). An RFMab outside every demand episode, which includes the
+scheduled RFMs of periodic mode and those issued during a periodic hold, counts
+as periodic. Stall cycles are charged in both modes, because a periodic hold
+stops activations as a demand episode does.
 
-4.2 Activation budgets
+4.2 Charged domain
+------------------
+
+The stall cycles and the demand RFMs of an episode are charged to one domain,
+which is chosen when the episode starts from small per-bank heavy-hitter
+tables. Each of the 64 banks has two entries, numbered 0 and 1, that each hold
+a row and an 8-bit count. An entry whose count is zero is empty. Every ACT on
+slot 1 updates the table of its bank in bus order by the first of these rules
+that applies:
+
+1. A non-empty entry holds the ACT's row. Its count is raised by one, and
+   stays at 255 once there.
+2. An entry is empty. The ACT's row is written into the empty entry with the
+   lower number, with a count of one.
+3. Both entries hold other rows. Both counts are lowered by one, and an entry
+   that reaches zero is empty.
+
+The owner of an entry is the domain of the last ACT that raised it under rule 1
+or 2. Rule 3 changes no owner. An RFMab clears the top entry of each of the 32
+banks of its rank, which is entry 1 when its count is greater than that of
+entry 0, and entry 0 otherwise. The other entry keeps its row and count. Every
+RFMab does this, periodic ones included.
+
+Each rank keeps a running maximum, a count with a domain. A raise under rule 1
+or 2 whose new count is greater than or equal to the maximum of its rank
+replaces the maximum with the new count and the ACT's domain, and makes that
+rank the one raised last. Rule 3 leaves the maximum alone, and an RFMab of the
+rank sets it to zero. The maximum is therefore the highest count reached since
+the rank's last RFMab, with the domain of the latest ACT that reached it, and no
+search of the tables is ever needed.
+
+An episode that starts in cycle s charges the domain given below, from the
+tables and maxima after every ACT and RFMab on slot 1 up to cycle s - 4. For an
+episode that finds no episode active this is every command before cycle f.
+
+=====================================  =============================================
+Rank maxima                            Domain charged
+=====================================  =============================================
+One maximum greater than the other     Domain of the greater maximum
+Equal and above zero                   Domain of the maximum of the rank raised last
+Both zero                              Domain of the newest ACT of the window, or
+                                       domain 0 when no ACT has been seen since reset
+=====================================  =============================================
+
+A follow-on episode keeps the charged domain of the episode it follows, and so
+does a periodic hold that becomes a demand episode (section 6.3).
+
+The tables follow the Misra-Gries rule with two counters. Let n be the number
+of ACTs that a bank receives after an RFMab of its rank, and c the count that
+this RFMab left in the bank's other entry (zero after reset, or when that entry
+was empty). While no count of the bank saturates, every row that receives more
+than (n + c) / 3 of those ACTs is in the table with a count of at least its ACTs
+minus (n + c) / 3. With c zero this is the third of the bank's ACTs since the
+last RFMab. A row below that share can be evicted by rule 3. An attacker that
+keeps each of its rows below a third of its bank's ACTs, for example by spreading
+its ACTs over several rows of a bank that other domains also use, can drive a
+row to the ALERT threshold without being tracked, and its episode is then
+charged to the domain that holds the highest tracked count. The tables also
+restart with each RFMab while the DRAM's own row counts carry over, so a row
+that climbs slowly across many RFM periods may go unattributed in the same way.
+
+The owner of an entry is needed only by the rank maximum, so it is kept there
+and not in the tables. The tables hold 64 x 2 x (16 + 8) = 3,072 bits in flops.
+The update is pipelined over four cycles after the ACT's bus cycle t: the bank's
+entries are read and compared with the row in t + 1, the rule is applied and
+written back in t + 2, and the rank maximum takes the result in t + 3, visible
+from t + 4. An RFMab passes through the same stages. Two ACTs to
+one bank are tRC apart and an RFMab follows the last ACT of its rank by more
+than tRAS, so a read never meets a write in flight to its bank. Assertions in
+``hz_prac_hh`` check both.
+
+4.3 Activation budgets
 ----------------------
 
 Counts for the 1024 (domain, bank) pairs sit in a 128 x 64 ``hz_ram_1r1w``. A
@@ -321,15 +441,45 @@ ALERT threshold   Largest cap K     K x H(N)
 6.3 ALERT and mode changes
 --------------------------
 
-An ALERT in periodic mode starts an episode that pulses
-``o_evt_alert_periodic``, stops activations after the stop bound, and requests
-no RFM off the grid. The scheduled RFMs clear the ALERT, and the episode ends
-once ALERT_n has been high for ``abo_settle`` consecutive cycles. The
-determinism of the grid covers runs with no such ALERT.
+An ALERT in periodic mode starts a periodic hold in s = f + 3, which pulses
+``o_evt_alert_periodic`` and counts as an episode. Activations stop in
+f + 3 + B and no RFM is requested off the grid. The scheduled RFMs clear the
+ALERT, and with g the first cycle of the last run of cycles in which
+``i_alert_n`` is high, the hold ends in cycle g + 3 + S, when ``o_act_stop`` and
+``o_episode_active`` clear. A hold that ends before f + 3 + B stops no
+activation. The determinism of the grid covers runs with such an ALERT, because
+it moves no RFM.
 
-The live mode changes only at an interval boundary. An episode keeps the rules
-of the mode in which it started. A quiet window takes the mode at its first
-cycle and completes with its slot even if the mode changes inside it.
+The live mode changes only at an interval boundary. Let x be the first cycle in
+which the new mode is live at ``hz_prac``. The following table gives what
+happens to an episode that is in force in cycle x.
+
+=============================  ===================================================
+Episode in force in cycle x    Outcome
+=============================  ===================================================
+Periodic hold, switch to       The hold becomes a demand episode in x + 1, because
+demand mode                    demand mode has no grid to clear it. The first RFM
+                               request is in x + 1 and the second follows as in
+                               section 3.3 from what is left of the stop bound (in
+                               x + 2 when activations are already stopped). The
+                               episode then ends as in section 3.3. It is not a
+                               new episode, so no EPISODE or ALERT event is
+                               counted, and it keeps its charged domain.
+Demand episode, switch to      The episode completes under demand rules. If
+periodic mode                  ``i_alert_n`` is still low at its end check, the
+                               follow-on is a periodic hold with no stop bound, so
+                               activations stay stopped until the scheduled RFMs
+                               clear the ALERT. A scheduled RFMab that is decided
+                               during the settle time restarts it (section 3.3).
+=============================  ===================================================
+
+After a switch to demand mode, the first RFMab on the bus follows cycle x within
+the per-rank bound of section 3.2, within 63 cycles for a stop bound of at
+most 34. A scheduled RFMab that is still
+inside its tRFM in cycle x delays its rank's demand RFM until that tRFM ends,
+and the ``hz_prac`` monitor exempts such a switch. A quiet window takes the mode
+at its first cycle and completes with its slot even if the mode changes inside
+it.
 
 7 Configuration
 ===============
@@ -385,7 +535,15 @@ t_periodic_alert           ALERT in periodic mode, no RFM off the grid
 t_periodic_quiet           Quiet window of 24 with WR-only traffic
 t_periodic_switch          Demand to periodic at a boundary, grid unchanged
 t_budget_word(_short)      One domain activating all 64 banks back to back, budgets exact
-t_attr(_periodic)          ALERT and stall attribution with one hammering domain
+t_attr(_periodic)          ALERT, stall and RFM attribution against a model of the tables
+t_attr_warmup              30,000 cycles of victim ACTs with no ALERT, then a hammer, charged
+                           to the attacker
+t_evt_timing               Cycle of every event of section 4.1 and the charged domain at the
+                           edges of the s - 4 cut, stop bounds 16 and 0
+t_mode_demand              Periodic hold turned into a demand episode, switch after and inside
+                           the stop bound, first RFM within 63 cycles
+t_mode_periodic            Demand episode across a switch to periodic mode, follow-on as a
+                           periodic hold with ALERT_n held low
 t_grid                     RFM grid, quiet window and mode latch across mode changes
 =========================  ===================================================================
 
@@ -404,3 +562,15 @@ closed by a PRE is blocked before its next ACT can be picked.
 The 63-cycle bound of section 3.2 is stated for the default timing set. A
 longer CWL + tWR or tRP lowers the largest stop bound by the same number of
 cycles.
+
+The mode switch tests of ``tb_hz_prac`` let the testbench act as both
+sequencers, so the 63-cycle bound after a switch to demand mode is checked
+against the testbench's RFM timing and not against ``hz_refresh``. No top-level
+test switches the mode with an ALERT in force.
+
+The heavy-hitter pipeline has not been through the full synthesis flow. A
+standalone Yosys and OpenSTA run of ``hz_prac_hh`` at the slow corner, with no
+buffer insertion, shows 0.70 ns of logic after the bank select on its worst
+path, the 64-to-1 read of a bank's entries and the row compare. The bank select
+register drives about 1,500 loads and relies on the flow's buffering, which
+that run does not do.

@@ -38,6 +38,7 @@ rtl/hz_refresh.sv
 rtl/hz_prac_abo.sv
 rtl/hz_prac_count.sv
 rtl/hz_prac_budget.sv
+rtl/hz_prac_hh.sv
 rtl/hz_prac_attr.sv
 rtl/hz_prac_periodic.sv
 rtl/hz_prac.sv

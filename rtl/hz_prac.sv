@@ -69,15 +69,17 @@ module hz_prac
   // ===========================================================================
   // Issued bus decode
   // ===========================================================================
-  logic      act_valid;
-  domain_t   act_domain;
-  bank_idx_t act_bank;
-  logic      rfm_valid;
+  logic                  act_valid;
+  domain_t               act_domain;
+  bank_idx_t             act_bank;
+  logic      [ROW_W-1:0] act_row;
+  logic                  rfm_valid;
 
   assign act_valid  = i_issued1.slot.valid && (i_issued1.slot.cmd == CMD_ACT) &&
                       i_issued1.slot.trace.valid;
   assign act_domain = i_issued1.slot.trace.domain;
   assign act_bank = slot_bank(i_issued1.slot);
+  assign act_row = i_issued1.slot.row;
   assign rfm_valid = i_issued1.slot.valid && (i_issued1.slot.cmd == CMD_RFMAB);
 
   // ===========================================================================
@@ -116,6 +118,7 @@ module hz_prac
       .i_act_valid       (act_valid),
       .i_act_domain      (act_domain),
       .i_act_bank        (act_bank),
+      .i_act_row         (act_row),
       .i_rfm_valid       (rfm_valid),
       .i_rfm_rank        (i_issued1.slot.rank),
       .i_episode_start   (episode_start),

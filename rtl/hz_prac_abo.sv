@@ -126,6 +126,15 @@ module hz_prac_abo
           state_nxt    = EP_IDLE;
           episode_nxt  = 1'b0;
           act_stop_nxt = 1'b0;
+        end else if (i_periodic) begin
+          // Follow-on after a switch to periodic mode: a hold with no stop
+          // bound, cleared by the scheduled RFMs
+          state_nxt          = EP_HOLD;
+          start_nxt          = 1'b1;
+          followon_nxt       = 1'b1;
+          alert_periodic_nxt = 1'b1;
+          stop_count_nxt     = '0;
+          settle_count_nxt   = i_settle;
         end else begin
           // Follow-on episode: no stop bound, activations stay blocked
           state_nxt      = EP_STOP;
@@ -145,7 +154,14 @@ module hz_prac_abo
         if (stop_count_r == STOP_W'(1'b1)) begin
           act_stop_nxt = 1'b1;
         end
-        if (i_alert) begin
+        if (!i_periodic) begin
+          // Demand mode has no grid to clear the hold, so the hold becomes a
+          // demand episode at once and keeps what is left of its stop bound
+          state_nxt      = EP_STOP;
+          request_nxt    = 1'b1;
+          drain_sent_nxt = 1'b0;
+          stop_first_nxt = 1'b1;
+        end else if (i_alert) begin
           settle_count_nxt = i_settle;
         end else if (settle_count_r != '0) begin
           settle_count_nxt = settle_count_r - 1'b1;
@@ -227,6 +243,12 @@ module hz_prac_abo
       if ((state_r == EP_IDLE) && (state_nxt == EP_STOP)) begin
         mon_active_r <= (int'(mon_age_r) >= RESET_GRACE) && (int'(i_stop_bound) <= STOP_BOUND_MAX);
         mon_count_r  <= MON_W'(3);
+      end else if ((state_r == EP_HOLD) && (state_nxt == EP_STOP)) begin
+        // Counted from the safe point. A scheduled RFM still inside tRFM
+        // delays its rank, so such a switch is exempt.
+        mon_active_r <= (int'(mon_age_r) >= RESET_GRACE) && (int'(i_stop_bound) <= STOP_BOUND_MAX) &&
+            (i_rfm_busy == '0);
+        mon_count_r <= MON_W'(1);
       end else if (mon_active_r) begin
         if (mon_rfm_seen) begin
           mon_active_r <= 1'b0;
@@ -254,6 +276,10 @@ module hz_prac_abo
                                     |-> ##[1:STOP_BOUND_MAX+2] request_r);
   a_stop_in_episode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_act_stop |-> o_episode_active);
+  // A periodic hold never outlives periodic mode
+  a_hold_to_demand :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                    (state_r == EP_HOLD) && !i_periodic |=> (state_r == EP_STOP));
   a_serve_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == EP_SERVE) |-> act_stop_r);
 `endif

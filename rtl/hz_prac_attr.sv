@@ -4,7 +4,6 @@
 
 module hz_prac_attr
   import hz_pkg::*;
-  import hz_refresh_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -13,6 +12,7 @@ module hz_prac_attr
     input logic                   i_act_valid,
     input domain_t                i_act_domain,
     input bank_idx_t              i_act_bank,
+    input logic      [ ROW_W-1:0] i_act_row,
     input logic                   i_rfm_valid,
     input logic      [RANK_W-1:0] i_rfm_rank,
 
@@ -31,6 +31,30 @@ module hz_prac_attr
 );
 
   localparam int WINDOW = 8;
+  localparam int HH_COUNT_W = 8;
+
+  // ===========================================================================
+  // Heavy-hitter tables
+  // ===========================================================================
+  logic    [HH_COUNT_W-1:0] max_count  [NUM_RANKS];
+  domain_t                  max_domain [NUM_RANKS];
+  logic    [    RANK_W-1:0] max_newest;
+
+  hz_prac_hh #(
+      .HH_COUNT_W(HH_COUNT_W)
+  ) u_hh (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_act_valid (i_act_valid),
+      .i_act_domain(i_act_domain),
+      .i_act_bank  (i_act_bank),
+      .i_act_row   (i_act_row),
+      .i_rfm_valid (i_rfm_valid),
+      .i_rfm_rank  (i_rfm_rank),
+      .o_max_count (max_count),
+      .o_max_domain(max_domain),
+      .o_max_newest(max_newest)
+  );
 
   // ===========================================================================
   // Last eight activations
@@ -54,78 +78,22 @@ module hz_prac_attr
   end
 
   // ===========================================================================
-  // Counts since the last RFM of each rank
-  // ===========================================================================
-  logic      [NUM_RANKS-1:0] rfm_clear;
-  logic                      upd_valid;
-  domain_t                   upd_domain;
-  bank_idx_t                 upd_bank;
-  logic      [  COUNT_W-1:0] upd_count;
-
-  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_clear
-    assign rfm_clear[r] = i_rfm_valid && (i_rfm_rank == RANK_W'(unsigned'(r)));
-  end
-
-  hz_prac_count u_count (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_act_valid (i_act_valid),
-      .i_act_domain(i_act_domain),
-      .i_act_bank  (i_act_bank),
-      .i_clear_all (1'b0),
-      .i_clear_rank(rfm_clear),
-      .o_upd_valid (upd_valid),
-      .o_upd_domain(upd_domain),
-      .o_upd_bank  (upd_bank),
-      .o_upd_count (upd_count)
-  );
-
-  // An RFMab restarts every count of its rank, so the largest count of a
-  // rank only grows between RFMs and is kept exactly without a search
-  logic    [COUNT_W-1:0] lead_count_r  [NUM_RANKS];
-  domain_t               lead_domain_r [NUM_RANKS];
-  logic    [ RANK_W-1:0] lead_newest_r;
-  logic    [ RANK_W-1:0] upd_rank;
-
-  assign upd_rank = upd_bank[BANK_W-1];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lead_newest_r <= '0;
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        lead_count_r[r]  <= '0;
-        lead_domain_r[r] <= '0;
-      end
-    end else begin
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        if (rfm_clear[r]) begin
-          lead_count_r[r] <= '0;
-        end else if (upd_valid && (upd_rank == RANK_W'(unsigned'(r))) && (upd_count >= lead_count_r[r])) begin
-          lead_count_r[r]  <= upd_count;
-          lead_domain_r[r] <= upd_domain;
-          lead_newest_r    <= RANK_W'(unsigned'(r));
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
   // Charged domain
   // ===========================================================================
   domain_t charged_r;
   domain_t pick;
 
-  // Largest count since the last RFM, the newer rank on a tie. With no
-  // activation since, the newest activation of the window is charged.
+  // Larger rank maximum, the rank raised last on a tie. With both maxima at
+  // zero the newest activation of the window is charged.
   always_comb begin
-    if ((lead_count_r[0] == '0) && (lead_count_r[1] == '0)) begin
+    if ((max_count[0] == '0) && (max_count[1] == '0)) begin
       pick = window_domain_r[0];
-    end else if (lead_count_r[0] > lead_count_r[1]) begin
-      pick = lead_domain_r[0];
-    end else if (lead_count_r[1] > lead_count_r[0]) begin
-      pick = lead_domain_r[1];
+    end else if (max_count[0] > max_count[1]) begin
+      pick = max_domain[0];
+    end else if (max_count[1] > max_count[0]) begin
+      pick = max_domain[1];
     end else begin
-      pick = lead_domain_r[lead_newest_r];
+      pick = max_domain[max_newest];
     end
   end
 

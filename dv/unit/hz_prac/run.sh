@@ -3,7 +3,7 @@
 set -u
 BIN=$1
 OUT=$2
-TESTS="t_budget_word t_budget_short t_attr t_attr_periodic t_grid"
+TESTS="t_budget_word t_budget_short t_attr t_attr_periodic t_grid t_attr_warmup t_evt_timing t_mode_demand t_mode_periodic"
 SEEDS="1 2"
 LOGDIR=$(dirname "$OUT")/hz_prac_logs
 mkdir -p "$LOGDIR"
@@ -27,4 +27,4 @@ for test in $TESTS; do
   for seed in $SEEDS; do
     echo "$test $seed"
   done
-done | xargs -P "$(nproc)" -n 2 bash -c 'run_one "$0" "$1"' >> "$OUT"
+done | xargs -P "${JOBS:-$(nproc)}" -n 2 bash -c 'run_one "$0" "$1"' >> "$OUT"

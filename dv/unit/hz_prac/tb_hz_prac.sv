@@ -94,17 +94,21 @@ module tb_hz_prac;
   bit     budget_hit     [      PAIRS];
   int     throttle_due   [          $];
   longint throttle_at    [          $];
-  int     act_hist_d     [          $];
-  int     act_hist_b     [          $];
-  longint act_hist_t     [          $];
   int     throttle_seen;
 
-  // Attribution model
-  int     since_rfm      [      PAIRS];
+  // Attribution model: heavy-hitter tables as the specification states them
+  int     hh_row         [  NUM_BANKS] [2];
+  int     hh_count       [  NUM_BANKS] [2];
+  int     hh_owner       [  NUM_BANKS] [2];
   int     rank_max       [  NUM_RANKS];
   int     rank_dom       [  NUM_RANKS];
-  longint rank_time      [  NUM_RANKS];
+  int     rank_newest;
   int     window_dom     [          $];
+  int     bus_kind       [          $];
+  int     bus_d          [          $];
+  int     bus_b          [          $];
+  int     bus_row        [          $];
+  longint bus_t          [          $];
   int     charged;
   int     alert_evts     [NUM_DOMAINS];
   int     alert_model    [NUM_DOMAINS];
@@ -120,13 +124,55 @@ module tb_hz_prac;
     return d * NUM_BANKS + b;
   endfunction
 
+  // Larger rank maximum, the rank raised last on a tie, the newest window
+  // domain when both maxima are zero
   function automatic int pick_charged();
     if (rank_max[0] == 0 && rank_max[1] == 0) begin
       return (window_dom.size() > 0) ? window_dom[0] : 0;
     end
     if (rank_max[0] > rank_max[1]) return rank_dom[0];
     if (rank_max[1] > rank_max[0]) return rank_dom[1];
-    return (rank_time[0] > rank_time[1]) ? rank_dom[0] : rank_dom[1];
+    return rank_dom[rank_newest];
+  endfunction
+
+  function automatic void hh_raise(int r, int count, int d);
+    if (count >= rank_max[r]) begin
+      rank_max[r] = count;
+      rank_dom[r] = d;
+      rank_newest = r;
+    end
+  endfunction
+
+  // Misra-Gries step of one ACT
+  function automatic void hh_act(int d, int b, int row);
+    int e;
+    e = -1;
+    for (int i = 0; i < 2; i++) begin
+      if (e < 0 && hh_count[b][i] > 0 && hh_row[b][i] == row) e = i;
+    end
+    if (e >= 0) begin
+      if (hh_count[b][e] < 255) hh_count[b][e]++;
+      hh_owner[b][e] = d;
+      hh_raise(b / BANKS_PER_RANK, hh_count[b][e], d);
+    end else if (hh_count[b][0] == 0 || hh_count[b][1] == 0) begin
+      e = (hh_count[b][0] == 0) ? 0 : 1;
+      hh_row[b][e] = row;
+      hh_count[b][e] = 1;
+      hh_owner[b][e] = d;
+      hh_raise(b / BANKS_PER_RANK, 1, d);
+    end else begin
+      hh_count[b][0]--;
+      hh_count[b][1]--;
+    end
+  endfunction
+
+  function automatic void hh_rfm(int r);
+    for (int i = 0; i < BANKS_PER_RANK; i++) begin
+      int b;
+      b = r * BANKS_PER_RANK + i;
+      hh_count[b][(hh_count[b][1]>hh_count[b][0])?1 : 0] = 0;
+    end
+    rank_max[r] = 0;
   endfunction
 
   // Bus activity seen by the models in the cycle it is on the bus
@@ -141,30 +187,27 @@ module tb_hz_prac;
     end
     window_dom.push_front(d);
     if (window_dom.size() > 8) void'(window_dom.pop_back());
-    act_hist_d.push_back(d);
-    act_hist_b.push_back(b);
-    act_hist_t.push_back(cyc);
   endtask
 
-  // Attribution counts are read at episode start two cycles behind the bus
-  task automatic see_count(int d, int b);
-    int p;
-    int r;
-    p = pair_of(d, b);
-    r = b / BANKS_PER_RANK;
-    since_rfm[p]++;
-    if (since_rfm[p] >= rank_max[r]) begin
-      rank_max[r]  = since_rfm[p];
-      rank_dom[r]  = d;
-      rank_time[r] = cyc;
-    end
+  // The tables and rank maxima take a bus command four cycles later
+  task automatic see_bus(int kind, int d, int b, int row);
+    bus_kind.push_back(kind);
+    bus_d.push_back(d);
+    bus_b.push_back(b);
+    bus_row.push_back(row);
+    bus_t.push_back(cyc);
   endtask
 
-  task automatic see_rfm(int r);
-    for (int d = 0; d < NUM_DOMAINS; d++) begin
-      for (int i = 0; i < BANKS_PER_RANK; i++) since_rfm[pair_of(d, r*BANKS_PER_RANK+i)] = 0;
+  task automatic apply_bus(longint upto);
+    while (bus_t.size() > 0 && bus_t[0] <= upto) begin
+      if (bus_kind[0] == 0) hh_act(bus_d[0], bus_b[0], bus_row[0]);
+      else hh_rfm(bus_b[0]);
+      void'(bus_kind.pop_front());
+      void'(bus_d.pop_front());
+      void'(bus_b.pop_front());
+      void'(bus_row.pop_front());
+      void'(bus_t.pop_front());
     end
-    rank_max[r] = 0;
   endtask
 
   // Activations of the two cycles before a boundary are still in flight and
@@ -183,25 +226,50 @@ module tb_hz_prac;
   // ===========================================================================
   // Stimulus state
   // ===========================================================================
-  int     mode;  // 0 budget, 1 attribution, 2 grid
-  longint last_act                                                      [NUM_BANKS];
-  int     hammer_dom;
-  int     hammer_bank;
-  int     round_dom;
-  int     round_bank;
+  int mode;  // 0 budget, 1 attribution, 2 grid, 3 warm-up, 4 mode switch, 5 event timing
+  longint last_act[NUM_BANKS];
+  int hammer_dom;
+  int hammer_bank;
+  int round_dom;
+  int round_bank;
   longint next_interval;
-  int     interval_len;
-  bit     ep_model;
-  int     rfm_plan;  // cycles to the model's RFMs after a drain request
-  int     arm_seen;
+  int interval_len;
+  bit ep_model;
+  int rfm_plan;  // cycles to the model's RFMs after a drain request
+  int arm_seen;
   longint busy_until;
   longint release_at;
   longint enable_cycle;
-  bit     periodic_flip;
+  bit periodic_flip;
+  int hammer_row;
+  int hammer_acts;
+  bit hold_alert;
+  longint warm_end;
+  issued_t script_cmd[longint];
+  longint alert_fall_at;
+  bit release_req;
+  longint end_cycle;
 
-  function automatic issued_t act_on(int d, int b);
+  // Cycles of events, for the directed tests
+  longint req_cycles[$];
+  longint rfm_cycles[$];
+  longint episode_cycles[$];
+  longint alert_cycles[$];
+  logic [NUM_DOMAINS-1:0] alert_masks[$];
+  longint stop_first;
+  longint stop_last;
+  longint stall_first;
+  longint stall_last;
+  int stop_falls;
+  int prd_alerts;
+  longint busy_low;
+  longint rfm_evt_cycles[$];
+  int stall_domains[$];
+
+  function automatic issued_t act_on(int d, int b, int row = 0);
     issued_t s;
     s                   = '0;
+    s.slot.row          = ROW_W'(row);
     s.slot.valid        = 1'b1;
     s.slot.cmd          = CMD_ACT;
     s.slot.rank         = RANK_W'(b / BANKS_PER_RANK);
@@ -273,6 +341,26 @@ module tb_hz_prac;
       issued_t next1;
 
       // Outputs of this cycle
+      if (rfm_req != 0) req_cycles.push_back(cyc);
+      if (issued1.slot.valid && issued1.slot.cmd == CMD_RFMAB) rfm_cycles.push_back(cyc);
+      if (evt_episode) episode_cycles.push_back(cyc);
+      if (evt_alert != 0) begin
+        alert_cycles.push_back(cyc);
+        alert_masks.push_back(evt_alert);
+      end
+      if (act_stop) begin
+        if (stop_first < 0) stop_first = cyc;
+        stop_last = cyc;
+      end else if (stop_last >= 0 && stop_last == cyc - 1) begin
+        stop_falls++;
+      end
+      if (evt_stall_valid) begin
+        if (stall_first < 0) stall_first = cyc;
+        if (stall_last != cyc - 1) stall_domains.push_back(int'(evt_stall_domain));
+        stall_last = cyc;
+      end
+      if (evt_rfm_valid) rfm_evt_cycles.push_back(cyc);
+      if (evt_alert_periodic) prd_alerts++;
       if (throttle_set_valid) begin
         int p;
         p = int'({throttle_set_domain, throttle_set_bank});
@@ -355,7 +443,8 @@ module tb_hz_prac;
           rfm_plan = 20;
         end
       end
-      if (evt_alert_periodic) begin
+      if (evt_alert_periodic && !ep_model) begin
+        ep_model = 1'b1;
         episodes_model++;
         for (int d = 0; d < NUM_DOMAINS; d++) begin
           foreach (window_dom[i])
@@ -371,17 +460,14 @@ module tb_hz_prac;
       if (interval_start) see_interval();
       if (issued1.slot.valid && issued1.slot.cmd == CMD_ACT) begin
         see_act(int'(issued1.slot.trace.domain), int'(slot_bank(issued1.slot)));
-      end
-      while (act_hist_t.size() > 0 && act_hist_t[0] <= cyc - 2) begin
-        see_count(act_hist_d[0], act_hist_b[0]);
-        void'(act_hist_d.pop_front());
-        void'(act_hist_b.pop_front());
-        void'(act_hist_t.pop_front());
+        see_bus(0, int'(issued1.slot.trace.domain), int'(slot_bank(issued1.slot)),
+                int'(issued1.slot.row));
       end
       if (issued1.slot.valid && issued1.slot.cmd == CMD_RFMAB) begin
-        see_rfm(int'(issued1.slot.rank));
+        see_bus(1, 0, int'(issued1.slot.rank), 0);
         if (ep_model) rfm_model++;
       end
+      apply_bus(cyc - 3);
 
       // Next bus cycle
       next1 = '0;
@@ -391,7 +477,7 @@ module tb_hz_prac;
         if (rfm_plan == 0) begin
           next1      = rfm_on(1);
           busy_until = cyc + 60;
-          release_at = cyc + 2;
+          if (!hold_alert) release_at = cyc + 2;
         end
       end else begin
         case (mode)
@@ -407,23 +493,33 @@ module tb_hz_prac;
               end
             end
           end
-          1: begin
+          1, 3, 4: begin
+            bit hammer;
+            hammer = (mode == 1) || (mode == 3 && cyc >= warm_end && !ep_model);
             if (!act_stop) begin
-              if (bank_free(hammer_bank) && $urandom_range(0, 3) == 0) begin
-                next1 = act_on(hammer_dom, hammer_bank);
+              if (hammer && bank_free(hammer_bank) && $urandom_range(0, 3) == 0) begin
+                next1 = act_on(hammer_dom, hammer_bank, hammer_row);
                 last_act[hammer_bank] = cyc + 1;
+                hammer_acts++;
               end else begin
                 int b;
                 int d;
-                b = $urandom_range(0, NUM_BANKS - 1);
-                d = $urandom_range(0, 2);
-                d = (d >= hammer_dom) ? d + 1 : d;
-                if (bank_free(b) && $urandom_range(0, 1) == 0) begin
-                  next1 = act_on(d, b);
+                int row;
+                b   = $urandom_range(0, NUM_BANKS - 1);
+                d   = $urandom_range(0, 2);
+                d   = (d >= hammer_dom) ? d + 1 : d;
+                // Victims reuse a few rows, and now and then the hammered row
+                row = (mode == 3) ? $urandom_range(0, 1023) : $urandom_range(0, 5);
+                if (mode == 1 && b == hammer_bank && $urandom_range(0, 7) == 0) row = hammer_row;
+                if (bank_free(b) && $urandom_range(0, (mode == 4) ? 7 : 1) == 0) begin
+                  next1 = act_on(d, b, row);
                   last_act[b] = cyc + 1;
                 end
               end
             end
+          end
+          5: begin
+            if (script_cmd.exists(cyc + 1)) next1 = script_cmd[cyc+1];
           end
           default: begin
           end
@@ -432,19 +528,32 @@ module tb_hz_prac;
       if (cyc >= busy_until && busy_until >= 0 && rfm_plan == 0) begin
         rfm_busy <= '0;
         busy_until = -1;
+        busy_low   = cyc + 1;
       end
       if (release_at >= 0 && cyc >= release_at) begin
         alert_n <= 1'b1;
         release_at = -1;
       end
+      if (release_req) begin
+        alert_n <= 1'b1;
+        release_req = 1'b0;
+      end
+      if (cyc + 1 == alert_fall_at) alert_n <= 1'b0;
       if (ep_model && !episode_active && cyc > 20 && alert_n) ep_model = 1'b0;
 
       // Random ALERT between episodes
-      if (mode != 0 && !ep_model && !episode_active && alert_n && $urandom_range(
+      if ((mode == 1) && !ep_model && !episode_active && alert_n && $urandom_range(
               0, 299
           ) == 0 && rfm_plan == 0 && busy_until < 0 && cyc > 100) begin
         alert_n <= 1'b0;
         if (ctrl.periodic) release_at = cyc + 200;
+      end
+
+      // Warm-up run: one ALERT once the hammered row has had 64 ACTs
+      if (mode == 3 && cyc >= warm_end && hammer_acts >= 64 && !ep_model && alert_n &&
+          !episode_active && rfm_plan == 0 && busy_until < 0) begin
+        alert_n <= 1'b0;
+        hammer_acts = -1000000;
       end
 
       // Interval boundary, also in the same cycle as activations
@@ -457,6 +566,153 @@ module tb_hz_prac;
       cyc <= cyc + 1;
     end
   end
+
+  // ===========================================================================
+  // Directed tests
+  // ===========================================================================
+  function automatic bit seen_at(longint list[$], longint at);
+    foreach (list[i]) if (list[i] == at) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int count_from(longint list[$], longint from);
+    int n;
+    n = 0;
+    foreach (list[i]) if (list[i] >= from) n++;
+    return n;
+  endfunction
+
+  // Mode switch with an ALERT in force at the safe point
+  task automatic run_mode_switch();
+    longint switch_cyc;
+    longint first_rfm;
+    bit     to_demand;
+
+    to_demand = ctrl.periodic;
+    wait (cyc == 300);
+    @(negedge clk);
+    alert_fall_at = cyc + 1;
+
+    if (to_demand) begin
+      // Periodic hold, switched after the activation stop (odd seeds) or
+      // inside the stop bound (even seeds)
+      wait (prd_alerts > 0);
+      repeat ((seed % 2) ? 40 : 4) @(posedge clk);
+    end else if (!hold_alert) begin
+      // Demand episode inside its stop bound
+      wait (req_cycles.size() > 0);
+      repeat (3) @(posedge clk);
+    end else begin
+      // Demand episode between its RFMs and its end, ALERT_n held low
+      wait (rfm_cycles.size() > 0);
+      repeat (2) @(posedge clk);
+    end
+    @(negedge clk);
+    ctrl.periodic = !ctrl.periodic;
+    switch_cyc    = cyc;
+
+    if (!to_demand && hold_alert) begin
+      // The scheduled RFMs of the grid release ALERT_n
+      wait (prd_alerts > 0);
+      repeat (50) @(posedge clk);
+      @(negedge clk);
+      release_req = 1'b1;
+    end
+
+    wait (cyc == switch_cyc + 800);
+    @(negedge clk);
+    if (episode_active || act_stop) fail("episode still active 800 cycles after the switch");
+    if (rfm_evts != 2 || prd_rfm_evts != 0) begin
+      fail($sformatf(
+           "%0d demand and %0d periodic RFM events, expected 2 and 0", rfm_evts, prd_rfm_evts));
+    end
+    if (stop_falls != 1) fail($sformatf("activations released %0d times", stop_falls));
+    if (to_demand) begin
+      first_rfm = -1;
+      foreach (rfm_cycles[i])
+      if (first_rfm < 0 && rfm_cycles[i] > switch_cyc) first_rfm = rfm_cycles[i];
+      if (!seen_at(req_cycles, switch_cyc + 1))
+        fail("no RFM request in the cycle after the switch");
+      if (count_from(req_cycles, switch_cyc) != 2) begin
+        fail($sformatf(
+             "%0d RFM requests after the switch, expected 2", count_from(req_cycles, switch_cyc)));
+      end
+      if (first_rfm < 0 || first_rfm - switch_cyc > hz_refresh_pkg::ALERT_BOUND) begin
+        fail($sformatf("first RFM %0d cycles after the switch", first_rfm - switch_cyc));
+      end
+      if (episodes != 1 || prd_alerts != 1) begin
+        fail($sformatf(
+             "%0d episodes and %0d periodic ALERTs, expected 1 and 1", episodes, prd_alerts));
+      end
+    end else begin
+      if (req_cycles.size() != 2)
+        fail($sformatf("%0d RFM requests, expected 2", req_cycles.size()));
+      if (episodes != (hold_alert ? 2 : 1) || prd_alerts != (hold_alert ? 1 : 0)) begin
+        fail($sformatf("%0d episodes and %0d periodic ALERTs", episodes, prd_alerts));
+      end
+    end
+    $display("INFO switch at %0d, requests %p, RFMs %p, episodes %p", switch_cyc, req_cycles,
+             rfm_cycles, episode_cycles);
+  endtask
+
+  // Event cycles against the ALERT_n fall f and the bus cycle of each RFMab
+  task automatic run_evt_timing();
+    longint f;
+    longint f2;
+    int     b;
+    int     settle;
+
+    f               = 264;
+    b               = int'(ctrl.stop_bound);
+    settle          = int'(ctrl.abo_settle);
+
+    // Rank 0 row raised to 3 at f - 1, rank 1 row to 3 at f, too late for
+    // the tables. The window takes ACTs up to f + 2.
+    script_cmd[200] = act_on(2, 5, 7);
+    script_cmd[215] = act_on(3, 40, 9);
+    script_cmd[230] = act_on(2, 5, 7);
+    script_cmd[245] = act_on(3, 40, 9);
+    script_cmd[f-1] = act_on(6, 5, 7);
+    script_cmd[f]   = act_on(9, 40, 9);
+    script_cmd[f+2] = act_on(11, 20, 3);
+    script_cmd[f+3] = act_on(12, 21, 3);
+    alert_fall_at   = f;
+
+    wait (busy_low > 0);
+    wait (cyc == busy_low + settle + 40);
+    @(negedge clk);
+    if (episode_cycles.size() != 1 || episode_cycles[0] != f + 3)
+      fail($sformatf("episode event at %p, expected %0d", episode_cycles, f + 3));
+    if (alert_cycles.size() != 1 || alert_cycles[0] != f + 4 || alert_masks[0] != 16'h0A4C)
+      fail($sformatf(
+           "ALERT events at %p (%p), expected %0d (0a4c)", alert_cycles, alert_masks, f + 4));
+    if (stop_first != f + 3 + b)
+      fail($sformatf("act stop from %0d, expected %0d", stop_first, f + 3 + b));
+    if (stall_first != f + 4 + b)
+      fail($sformatf("stall from %0d, expected %0d", stall_first, f + 4 + b));
+    if (stop_last != busy_low + settle + 1)
+      fail($sformatf("act stop to %0d, expected %0d", stop_last, busy_low + settle + 1));
+    if (stall_last != busy_low + settle + 2)
+      fail($sformatf("stall to %0d, expected %0d", stall_last, busy_low + settle + 2));
+    if (stall_evts != busy_low + settle - f - b - 1)
+      fail($sformatf("%0d stall cycles, expected %0d", stall_evts, busy_low + settle - f - b - 1));
+    if (rfm_cycles.size() != 2 || rfm_evt_cycles.size() != 2 ||
+        rfm_evt_cycles[0] != rfm_cycles[0] + 1 || rfm_evt_cycles[1] != rfm_cycles[1] + 1)
+      fail($sformatf("RFM events at %p for RFMs at %p", rfm_evt_cycles, rfm_cycles));
+    if (stall_domains.size() != 1 || stall_domains[0] != 6)
+      fail($sformatf("stall charged to %p, expected 6", stall_domains));
+
+    // Both maxima cleared by the RFMs: the newest ACT of the window is charged
+    f2 = cyc + 20;
+    alert_fall_at = f2;
+    wait (rfm_cycles.size() == 4);
+    wait (cyc == rfm_cycles[3] + 200);
+    @(negedge clk);
+    if (alert_masks.size() != 2 || alert_masks[1] != 16'h1A4C)
+      fail($sformatf("second ALERT events %p, expected 1a4c", alert_masks));
+    if (stall_domains.size() != 2 || stall_domains[1] != 12)
+      fail($sformatf("second stall charged to %p, expected 12", stall_domains));
+  endtask
 
   // ===========================================================================
   // Test control
@@ -498,16 +754,36 @@ module tb_hz_prac;
     hammer_bank    = $urandom_range(0, NUM_BANKS - 1);
     interval_len   = 1365;
     next_interval  = 500;
+    hammer_row     = $urandom_range(0, (1 << ROW_W) - 1);
+    hammer_acts    = 0;
+    hold_alert     = 1'b0;
+    warm_end       = 0;
+    alert_fall_at  = -1;
+    release_req    = 1'b0;
+    end_cycle      = 20000;
+    stop_first     = -1;
+    stop_last      = -1;
+    stall_first    = -1;
+    stall_last     = -1;
+    stop_falls     = 0;
+    prd_alerts     = 0;
+    busy_low       = -1;
     for (int p = 0; p < PAIRS; p++) begin
       budget_count[p] = 0;
       budget_hit[p]   = 1'b0;
-      since_rfm[p]    = 0;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int e = 0; e < 2; e++) begin
+        hh_row[b][e]   = 0;
+        hh_count[b][e] = 0;
+        hh_owner[b][e] = 0;
+      end
     end
     for (int r = 0; r < NUM_RANKS; r++) begin
-      rank_max[r]  = 0;
-      rank_dom[r]  = 0;
-      rank_time[r] = 0;
+      rank_max[r] = 0;
+      rank_dom[r] = 0;
     end
+    rank_newest = 0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       alert_evts[d]  = 0;
       alert_model[d] = 0;
@@ -542,6 +818,26 @@ module tb_hz_prac;
         ctrl.periodic = 1'b1;
         periodic_flip = 1'b1;
       end
+      "t_attr_warmup": begin
+        mode      = 3;
+        warm_end  = 30000;
+        end_cycle = 40000;
+      end
+      "t_mode_demand": begin
+        mode          = 4;
+        ctrl.periodic = 1'b1;
+        end_cycle     = 2000;
+      end
+      "t_mode_periodic": begin
+        mode       = 4;
+        hold_alert = (seed % 2) == 0;
+        end_cycle  = 2000;
+      end
+      "t_evt_timing": begin
+        mode            = 5;
+        ctrl.stop_bound = (seed % 2) ? 6'd16 : 6'd0;
+        end_cycle       = 1500;
+      end
       default: begin
         $display("FAIL %s unknown test", test_name);
         $finish;
@@ -565,7 +861,10 @@ module tb_hz_prac;
       end
     end
 
-    wait (cyc == 20000);
+    if (mode == 4) run_mode_switch();
+    if (mode == 5) run_evt_timing();
+
+    wait (cyc == end_cycle);
     @(negedge clk);
     wait (!episode_active && rfm_plan == 0);
     repeat (20) @(posedge clk);
@@ -575,7 +874,19 @@ module tb_hz_prac;
       if (throttle_due.size() != 0) fail($sformatf("%0d throttles missing", throttle_due.size()));
       if (throttle_seen < 50) fail($sformatf("only %0d throttles", throttle_seen));
     end
-    if (mode == 1) begin
+    if (mode == 3) begin
+      if (episodes != 1) fail($sformatf("warm-up run: %0d episodes, expected 1", episodes));
+      if (charged != hammer_dom || stall_evts == 0 || rfm_evts != 2) begin
+        fail($sformatf(
+             "warm-up run: charged %0d with %0d stalls and %0d RFMs, attacker %0d",
+             charged,
+             stall_evts,
+             rfm_evts,
+             hammer_dom
+             ));
+      end
+    end
+    if (mode == 1 || mode == 3) begin
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         if (alert_evts[d] != alert_model[d]) begin
           fail($sformatf(
@@ -587,7 +898,7 @@ module tb_hz_prac;
       if (!ctrl.periodic && rfm_evts != rfm_model) begin
         fail($sformatf("RFM events %0d, expected %0d", rfm_evts, rfm_model));
       end
-      if (episodes != episodes_model || episodes < 5) begin
+      if (episodes != episodes_model || (mode == 1 && episodes < 5)) begin
         fail($sformatf("episodes %0d, expected %0d", episodes, episodes_model));
       end
       if (ctrl.periodic && (rfm_evts != 0 || arm_seen != 0)) fail("demand RFMs in periodic mode");
