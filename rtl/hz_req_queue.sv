@@ -431,8 +431,6 @@ module hz_req_queue
       .i_valid      (rq_valid),
       .i_alloc      (rd_fire),
       .i_alloc_entry(rd_head),
-      .i_free       (i_rd_free_valid),
-      .i_free_entry (i_rd_free_entry),
       .o_older      (o_rq_older)
   );
 
@@ -444,8 +442,6 @@ module hz_req_queue
       .i_valid      (wq_valid),
       .i_alloc      (wr_fire),
       .i_alloc_entry(wr_head),
-      .i_free       (i_wr_free_valid),
-      .i_free_entry (i_wr_free_entry),
       .o_older      (o_wq_older)
   );
 

@@ -12,78 +12,89 @@ module hz_req_queue_age #(
     input logic [DEPTH-1:0] i_valid,
     input logic             i_alloc,
     input logic [IDX_W-1:0] i_alloc_entry,
-    input logic             i_free,
-    input logic [IDX_W-1:0] i_free_entry,
 
     // Row i, bit j: entry j is older than entry i
     output logic [DEPTH-1:0] o_older[DEPTH]
 );
 
-  logic [DEPTH-1:0] older_r   [DEPTH];
-  logic [DEPTH-1:0] older_nxt [DEPTH];
+  // ===========================================================================
+  // Upper triangle
+  // ===========================================================================
+
+  // Only pairs i < j are stored, set when j is older than i, and the lower
+  // half is their complement. Every allocation rewrites the row and column of
+  // its entry, so the later allocation of a valid pair leaves its bit right,
+  // and bits of released entries are masked at the output.
+  localparam int PAIRS = DEPTH * (DEPTH - 1) / 2;
+
+  function automatic int pair_index(int i, int j);
+    return i * DEPTH - (i * (i + 1)) / 2 + (j - i - 1);
+  endfunction
+
+  logic [PAIRS-1:0] upper_r;
+  logic [PAIRS-1:0] upper_nxt;
   logic [DEPTH-1:0] alloc_hot;
-  logic [DEPTH-1:0] free_hot;
 
-  // ===========================================================================
-  // Update
-  // ===========================================================================
   assign alloc_hot = i_alloc ? (DEPTH'(1'b1) << i_alloc_entry) : '0;
-  assign free_hot  = i_free ? (DEPTH'(1'b1) << i_free_entry) : '0;
 
-  // A new entry is younger than every entry still valid after this cycle's
-  // release. A released entry leaves its row and column, so a set bit always
-  // names two valid entries.
   always_comb begin
+    upper_nxt = upper_r;
     for (int i = 0; i < DEPTH; i++) begin
-      if (alloc_hot[i]) begin
-        older_nxt[i] = i_valid & ~free_hot;
-      end else if (free_hot[i]) begin
-        older_nxt[i] = '0;
-      end else begin
-        older_nxt[i] = older_r[i] & ~alloc_hot & ~free_hot;
+      for (int j = i + 1; j < DEPTH; j++) begin
+        if (alloc_hot[i]) begin
+          upper_nxt[pair_index(i, j)] = 1'b1;
+        end else if (alloc_hot[j]) begin
+          upper_nxt[pair_index(i, j)] = 1'b0;
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int i = 0; i < DEPTH; i++) begin
-        older_r[i] <= '0;
-      end
+      upper_r <= '0;
     end else begin
-      older_r <= older_nxt;
+      upper_r <= upper_nxt;
     end
   end
 
-  assign o_older = older_r;
+  // ===========================================================================
+  // Full matrix
+  // ===========================================================================
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      for (int j = 0; j < DEPTH; j++) begin
+        if (j > i) begin
+          o_older[i][j] = i_valid[i] && i_valid[j] && upper_r[pair_index(i, j)];
+        end else if (j < i) begin
+          o_older[i][j] = i_valid[i] && i_valid[j] && !upper_r[pair_index(j, i)];
+        end else begin
+          o_older[i][j] = 1'b0;
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  function automatic logic age_consistent();
-    for (int i = 0; i < DEPTH; i++) begin
-      if (older_r[i][i]) begin
-        return 1'b0;
-      end
-      if (!i_valid[i] && (older_r[i] != '0)) begin
-        return 1'b0;
-      end
-      for (int j = i + 1; j < DEPTH; j++) begin
-        if (i_valid[i] && i_valid[j] && (older_r[i][j] == older_r[j][i])) begin
-          return 1'b0;
-        end
-      end
-    end
-    return 1'b1;
-  endfunction
+  logic             alloc_past;
+  logic [IDX_W-1:0] alloc_entry_past;
+
+  always_ff @(posedge i_clk) begin
+    alloc_past       <= i_rst_n && i_alloc;
+    alloc_entry_past <= i_alloc_entry;
+  end
 
   a_alloc_free_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !i_valid[i_alloc_entry]);
-  a_free_valid_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> i_valid[i_free_entry]);
-  a_antisymmetric :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) age_consistent());
+
+  // A new entry is younger than every other valid entry
+  a_alloc_youngest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                       alloc_past |-> (o_older[alloc_entry_past] ==
+                                                       (i_valid & ~(DEPTH'(1'b1) << alloc_entry_past))));
 `endif
 
 endmodule
