@@ -233,17 +233,23 @@ Counts for the 1024 (domain, bank) pairs sit in a 128 x 64 ``hz_ram_1r1w``. A
 word holds the eight counts of one bank for the eight domains that share domain
 bit 3, so word index = {domain[3], bank} and lane = domain[2:0]. Valid bits per
 pair live in flops and are cleared at ``i_interval_start``. Each ACT is a
-read-modify-write: the word is read in the ACT's bus cycle, written back in the
-next, and the new count is available one cycle later. Two updates of one word
-are to one bank, so tRC apart, and an assertion checks that they are never in
-consecutive cycles.
+read-modify-write: the word is read in the cycle after the ACT's bus cycle and
+written back in the cycle after that. Two updates of one word are to one bank,
+so tRC apart, and an assertion checks that they are never in consecutive
+cycles.
 
-An ACT in the cycle of ``i_interval_start`` counts in the new interval. An ACT
-in the two cycles before it is dropped from both intervals. When a pair's count
-reaches its domain's budget (0 means no budget), its bit in ``o_at_budget`` is
-set and ``o_throttle_set_*`` names the pair for one cycle, three cycles after
-the ACT was on the bus. ``o_dom_at_budget[d]`` is set in the same cycle for any
-pair of domain d at budget. All are cleared at the next boundary.
+An ACT on the bus in cycle t counts in the interval that holds cycle t + 2, the
+cycle of its write. The ACTs of the last two cycles before a boundary therefore
+count in the new interval, and the count of every pair is exact in every
+interval. When a pair's count reaches its domain's budget (0 means no budget),
+its bit in ``o_at_budget`` is set and ``o_throttle_set_*`` names the pair for
+one cycle, four cycles after the ACT was on the bus. The count is compared with
+the budget in force in the cycle after the write, so an ACT that counts in a
+new interval meets the budget applied at its boundary. ``o_dom_at_budget[d]``
+is set in the same cycle for any pair of domain d at budget (see section 6.4
+for periodic mode). All are cleared at the next boundary, and a pair that
+reached its budget with a write in the cycle before a boundary is not
+throttled in the new interval.
 
 The recommended budget is 16 activations per bank per interval. With it, a domain that hammers one
 row with single reads at threshold 64 and 350 ns RFM service leaves the other three domains 0.905
@@ -385,6 +391,8 @@ t_periodic_alert           ALERT in periodic mode, no RFM off the grid
 t_periodic_quiet           Quiet window of 24 with WR-only traffic
 t_periodic_switch          Demand to periodic at a boundary, grid unchanged
 t_budget_word(_short)      One domain activating all 64 banks back to back, budgets exact
+t_budget_edge              ACTs of one pair from three cycles before to one after each
+                           boundary, with a budget of 2, throttle cycles exact
 t_attr(_periodic)          ALERT and stall attribution with one hammering domain
 t_grid                     RFM grid, quiet window and mode latch across mode changes
 =========================  ===================================================================

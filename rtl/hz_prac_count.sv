@@ -18,8 +18,9 @@ module hz_prac_count
     input logic                 i_clear_all,
     input logic [NUM_RANKS-1:0] i_clear_rank,
 
-    // Count after the update, two cycles after the activation. An update
-    // whose pair restarts while it is in flight is dropped.
+    // Count after the update, in the cycle it is written (two cycles after
+    // the activation). The write belongs to the period in force in that
+    // cycle, so a restart in the same cycle counts it in the new period.
     output logic                    o_upd_valid,
     output domain_t                 o_upd_domain,
     output bank_idx_t               o_upd_bank,
@@ -29,17 +30,11 @@ module hz_prac_count
   localparam int PAIRS = NUM_DOMAINS * NUM_BANKS;
 
   // ===========================================================================
-  // Stage 0: read the word of the bank
+  // Stage 0: activation register
   // ===========================================================================
-  count_addr_t rd_addr;
-
-  assign rd_addr = count_addr(i_act_domain, i_act_bank);
-
-  logic                         s1_valid_r;
-  domain_t                      s1_domain_r;
-  bank_idx_t                    s1_bank_r;
-  logic      [COUNT_WORD_W-1:0] rd_data;
-  logic      [COUNT_WORD_W-1:0] wr_data;
+  logic      s1_valid_r;
+  domain_t   s1_domain_r;
+  bank_idx_t s1_bank_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -56,46 +51,69 @@ module hz_prac_count
     end
   end
 
+  // ===========================================================================
+  // Stage 1: read the word of the bank
+  // ===========================================================================
+  logic                         s2_valid_r;
+  domain_t                      s2_domain_r;
+  bank_idx_t                    s2_bank_r;
+  logic      [COUNT_WORD_W-1:0] rd_data;
+  logic      [COUNT_WORD_W-1:0] wr_data;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r) begin
+      s2_domain_r <= s1_domain_r;
+      s2_bank_r   <= s1_bank_r;
+    end
+  end
+
   hz_ram_1r1w #(
       .DEPTH(COUNT_WORDS),
       .WIDTH(COUNT_WORD_W)
   ) u_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (s1_valid_r),
-      .i_wr_addr(count_addr(s1_domain_r, s1_bank_r)),
+      .i_wr_en  (s2_valid_r),
+      .i_wr_addr(count_addr(s2_domain_r, s2_bank_r)),
       .i_wr_data(wr_data),
-      .i_rd_en  (i_act_valid),
-      .i_rd_addr(rd_addr),
+      .i_rd_en  (s1_valid_r),
+      .i_rd_addr(count_addr(s1_domain_r, s1_bank_r)),
       .o_rd_data(rd_data)
   );
 
   // ===========================================================================
-  // Stage 1: add one and write back
+  // Stage 2: add one and write back
   // ===========================================================================
   logic [        PAIRS-1:0] pair_valid_r;
   logic [        PAIRS-1:0] pair_valid_nxt;
   logic [      COUNT_W-1:0] old_count;
   logic [      COUNT_W-1:0] new_count;
-  logic [$clog2(PAIRS)-1:0] s1_pair;
-  logic [ COUNT_LANE_W-1:0] s1_lane;
+  logic [$clog2(PAIRS)-1:0] s2_pair;
+  logic [ COUNT_LANE_W-1:0] s2_lane;
+  logic                     s2_restart;
 
-  assign s1_pair   = {s1_domain_r, s1_bank_r};
-  assign s1_lane   = s1_domain_r[COUNT_LANE_W-1:0];
-  assign old_count = pair_valid_r[s1_pair] ? rd_data[int'(s1_lane)*COUNT_W+:COUNT_W] : '0;
-  assign new_count = (old_count == '1) ? old_count : old_count + 1'b1;
+  assign s2_pair    = {s2_domain_r, s2_bank_r};
+  assign s2_lane    = s2_domain_r[COUNT_LANE_W-1:0];
+  assign s2_restart = i_clear_all || i_clear_rank[s2_bank_r[BANK_W-1]];
+  assign old_count  = (pair_valid_r[s2_pair] && !s2_restart) ?
+                      rd_data[int'(s2_lane)*COUNT_W+:COUNT_W] : '0;
+  assign new_count  = (old_count == '1) ? old_count : old_count + 1'b1;
 
   always_comb begin
     wr_data                                 = rd_data;
-    wr_data[int'(s1_lane)*COUNT_W+:COUNT_W] = new_count;
+    wr_data[int'(s2_lane)*COUNT_W+:COUNT_W] = new_count;
   end
 
-  // A restart in the cycle of the write wins, so an activation seen before
-  // the restart never leaks a count into the new period
+  // Restart first, then the write of this cycle, which opens the new period
   always_comb begin
     pair_valid_nxt = pair_valid_r;
-    if (s1_valid_r) begin
-      pair_valid_nxt[s1_pair] = 1'b1;
-    end
     if (i_clear_all) begin
       pair_valid_nxt = '0;
     end
@@ -105,6 +123,9 @@ module hz_prac_count
           pair_valid_nxt[d*NUM_BANKS+r*BANKS_PER_RANK+:BANKS_PER_RANK] = '0;
         end
       end
+    end
+    if (s2_valid_r) begin
+      pair_valid_nxt[s2_pair] = 1'b1;
     end
   end
 
@@ -116,39 +137,17 @@ module hz_prac_count
     end
   end
 
-  // ===========================================================================
-  // Stage 2: updated count
-  // ===========================================================================
-  logic                    upd_valid_r;
-  domain_t                 upd_domain_r;
-  bank_idx_t               upd_bank_r;
-  logic      [COUNT_W-1:0] upd_count_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      upd_valid_r  <= 1'b0;
-      upd_domain_r <= '0;
-      upd_bank_r   <= '0;
-      upd_count_r  <= '0;
-    end else begin
-      upd_valid_r  <= s1_valid_r && !i_clear_all && !i_clear_rank[s1_bank_r[BANK_W-1]];
-      upd_domain_r <= s1_domain_r;
-      upd_bank_r   <= s1_bank_r;
-      upd_count_r  <= new_count;
-    end
-  end
-
-  assign o_upd_valid  = upd_valid_r;
-  assign o_upd_domain = upd_domain_r;
-  assign o_upd_bank   = upd_bank_r;
-  assign o_upd_count  = upd_count_r;
+  assign o_upd_valid  = s2_valid_r;
+  assign o_upd_domain = s2_domain_r;
+  assign o_upd_bank   = s2_bank_r;
+  assign o_upd_count  = new_count;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  // Two updates of one word are to one bank, so at least tRC apart; the
-  // read-modify-write needs them two cycles apart at the least
+  // Two updates of one word are to one bank, so at least tRC apart. The
+  // read-modify-write needs them two cycles apart at the least.
   a_word_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                     (i_act_valid && s1_valid_r)
@@ -157,6 +156,10 @@ module hz_prac_count
   ) != count_addr(
       s1_domain_r, s1_bank_r
   )));
+  a_upd_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_upd_valid |-> !$isunknown(
+      {o_upd_domain, o_upd_bank, o_upd_count}
+  ));
 `endif
 
 endmodule

@@ -94,6 +94,9 @@ module tb_hz_prac;
   bit     budget_hit     [      PAIRS];
   int     throttle_due   [          $];
   longint throttle_at    [          $];
+  int     bud_hist_d     [          $];
+  int     bud_hist_b     [          $];
+  longint bud_hist_t     [          $];
   int     act_hist_d     [          $];
   int     act_hist_b     [          $];
   longint act_hist_t     [          $];
@@ -131,14 +134,9 @@ module tb_hz_prac;
 
   // Bus activity seen by the models in the cycle it is on the bus
   task automatic see_act(int d, int b);
-    int p;
-    p = pair_of(d, b);
-    budget_count[p]++;
-    if (dom_cfg[d].budget != 0 && budget_count[p] >= int'(dom_cfg[d].budget) && !budget_hit[p]) begin
-      budget_hit[p] = 1'b1;
-      throttle_due.push_back(p);
-      throttle_at.push_back(cyc);
-    end
+    bud_hist_d.push_back(d);
+    bud_hist_b.push_back(b);
+    bud_hist_t.push_back(cyc);
     window_dom.push_front(d);
     if (window_dom.size() > 8) void'(window_dom.pop_back());
     act_hist_d.push_back(d);
@@ -167,14 +165,26 @@ module tb_hz_prac;
     rank_max[r] = 0;
   endtask
 
-  // Activations of the two cycles before a boundary are still in flight and
-  // count in neither interval's throttle
+  // An activation in cycle t counts in the interval that holds cycle t + 2,
+  // and a pair that reaches its budget is throttled two cycles after that
+  task automatic see_budget(int d, int b);
+    int p;
+    p = pair_of(d, b);
+    budget_count[p]++;
+    if (dom_cfg[d].budget != 0 && budget_count[p] >= int'(dom_cfg[d].budget) && !budget_hit[p]) begin
+      budget_hit[p] = 1'b1;
+      throttle_due.push_back(p);
+      throttle_at.push_back(cyc + 2);
+    end
+  endtask
+
+  // A throttle that would follow the boundary belongs to the old interval
   task automatic see_interval();
     for (int p = 0; p < PAIRS; p++) begin
       budget_count[p] = 0;
       budget_hit[p]   = 1'b0;
     end
-    while (throttle_at.size() > 0 && throttle_at[throttle_at.size()-1] >= cyc - 2) begin
+    while (throttle_at.size() > 0 && throttle_at[throttle_at.size()-1] > cyc) begin
       void'(throttle_due.pop_back());
       void'(throttle_at.pop_back());
     end
@@ -183,7 +193,7 @@ module tb_hz_prac;
   // ===========================================================================
   // Stimulus state
   // ===========================================================================
-  int     mode;  // 0 budget, 1 attribution, 2 grid
+  int     mode;  // 0 budget, 1 attribution, 2 grid, 3 budget at the boundary
   longint last_act                                                      [NUM_BANKS];
   int     hammer_dom;
   int     hammer_bank;
@@ -198,6 +208,35 @@ module tb_hz_prac;
   longint release_at;
   longint enable_cycle;
   bit     periodic_flip;
+
+  // Planned activations of one pair around each interval boundary
+  longint plan_t[$];
+  int     plan_d[$];
+  int     plan_b[$];
+  int     edge_dom;
+  int     edge_round;
+
+  task automatic plan_edge(longint boundary);
+    int     bank;
+    longint offset;
+    bank   = $urandom_range(0, NUM_BANKS - 1);
+    offset = longint'(edge_round % 5) - 3;
+    edge_round++;
+    foreach (plan_t[i]) if (plan_b[i] == bank) bank = (bank + 1) % NUM_BANKS;
+    plan_t.push_back(boundary - 40);
+    plan_t.push_back(boundary + offset);
+    plan_t.push_back(boundary + 30);
+    plan_t.push_back(boundary + 60);
+    repeat (4) begin
+      plan_d.push_back(edge_dom);
+      plan_b.push_back(bank);
+    end
+  endtask
+
+  function automatic bit bank_planned(int b);
+    foreach (plan_b[i]) if (plan_b[i] == b) return 1'b1;
+    return 1'b0;
+  endfunction
 
   function automatic issued_t act_on(int d, int b);
     issued_t s;
@@ -282,12 +321,15 @@ module tb_hz_prac;
                "unexpected throttle for domain %0d bank %0d", throttle_set_domain, throttle_set_bank
                ));
         end else begin
+          if (throttle_at[0] != cyc) begin
+            fail($sformatf("throttle in cycle %0d, expected %0d", cyc, throttle_at[0]));
+          end
           void'(throttle_due.pop_front());
           void'(throttle_at.pop_front());
         end
       end
-      if (throttle_due.size() > 0 && cyc > throttle_at[0] + 3) begin
-        fail("throttle missing three cycles after the activation");
+      if (throttle_due.size() > 0 && cyc > throttle_at[0]) begin
+        fail("throttle missing four cycles after the activation");
         void'(throttle_due.pop_front());
         void'(throttle_at.pop_front());
       end
@@ -309,7 +351,7 @@ module tb_hz_prac;
       if (act_stop) stall_model++;
 
       // Budget vector matches the model two cycles after the update
-      if (mode == 0 && (cyc % 97) == 0) begin
+      if ((mode == 0 || mode == 3) && (cyc % 97) == 0) begin
         for (int p = 0; p < PAIRS; p++) begin
           if (at_budget[p] != budget_hit[p] && throttle_due.size() == 0) begin
             fail($sformatf("at_budget[%0d] %0b, expected %0b", p, at_budget[p], budget_hit[p]));
@@ -372,6 +414,12 @@ module tb_hz_prac;
       if (issued1.slot.valid && issued1.slot.cmd == CMD_ACT) begin
         see_act(int'(issued1.slot.trace.domain), int'(slot_bank(issued1.slot)));
       end
+      while (bud_hist_t.size() > 0 && bud_hist_t[0] <= cyc - 2) begin
+        see_budget(bud_hist_d[0], bud_hist_b[0]);
+        void'(bud_hist_d.pop_front());
+        void'(bud_hist_b.pop_front());
+        void'(bud_hist_t.pop_front());
+      end
       while (act_hist_t.size() > 0 && act_hist_t[0] <= cyc - 2) begin
         see_count(act_hist_d[0], act_hist_b[0]);
         void'(act_hist_d.pop_front());
@@ -425,6 +473,26 @@ module tb_hz_prac;
               end
             end
           end
+          3: begin
+            // The planned pair first, other domains on other banks around it
+            if (plan_t.size() > 0 && plan_t[0] == cyc + 1) begin
+              next1 = act_on(plan_d[0], plan_b[0]);
+              last_act[plan_b[0]] = cyc + 1;
+              void'(plan_t.pop_front());
+              void'(plan_d.pop_front());
+              void'(plan_b.pop_front());
+            end else if ($urandom_range(0, 2) == 0) begin
+              int b;
+              int d;
+              b = $urandom_range(0, NUM_BANKS - 1);
+              d = $urandom_range(0, NUM_DOMAINS - 2);
+              d = (d >= edge_dom) ? d + 1 : d;
+              if (bank_free(b) && !bank_planned(b)) begin
+                next1 = act_on(d, b);
+                last_act[b] = cyc + 1;
+              end
+            end
+          end
           default: begin
           end
         endcase
@@ -440,7 +508,7 @@ module tb_hz_prac;
       if (ep_model && !episode_active && cyc > 20 && alert_n) ep_model = 1'b0;
 
       // Random ALERT between episodes
-      if (mode != 0 && !ep_model && !episode_active && alert_n && $urandom_range(
+      if ((mode == 1 || mode == 2) && !ep_model && !episode_active && alert_n && $urandom_range(
               0, 299
           ) == 0 && rfm_plan == 0 && busy_until < 0 && cyc > 100) begin
         alert_n <= 1'b0;
@@ -449,7 +517,10 @@ module tb_hz_prac;
 
       // Interval boundary, also in the same cycle as activations
       interval_start <= (cyc + 1 == next_interval);
-      if (cyc + 1 == next_interval) next_interval += interval_len + $urandom_range(0, 3);
+      if (cyc + 1 == next_interval) begin
+        next_interval += interval_len + $urandom_range(0, 3);
+        if (mode == 3) plan_edge(next_interval);
+      end
 
       issued1 <= next1;
       grid_step();
@@ -494,6 +565,8 @@ module tb_hz_prac;
     enable_cycle   = -1;
     round_dom      = 3;
     round_bank     = 0;
+    edge_round     = 0;
+    edge_dom       = 0;
     hammer_dom     = $urandom_range(0, NUM_DOMAINS - 1);
     hammer_bank    = $urandom_range(0, NUM_BANKS - 1);
     interval_len   = 1365;
@@ -529,6 +602,13 @@ module tb_hz_prac;
         mode          = 0;
         interval_len  = 150;
         next_interval = 150;
+      end
+      "t_budget_edge": begin
+        mode         = 3;
+        interval_len = 1500;
+        edge_dom     = $urandom_range(0, NUM_DOMAINS - 1);
+        dom_cfg[edge_dom].budget = 8'd2;
+        plan_edge(next_interval);
       end
       "t_attr": begin
         mode = 1;
@@ -574,6 +654,10 @@ module tb_hz_prac;
     if (mode == 0) begin
       if (throttle_due.size() != 0) fail($sformatf("%0d throttles missing", throttle_due.size()));
       if (throttle_seen < 50) fail($sformatf("only %0d throttles", throttle_seen));
+    end
+    if (mode == 3) begin
+      if (throttle_due.size() != 0) fail($sformatf("%0d throttles missing", throttle_due.size()));
+      if (edge_round < 11) fail($sformatf("only %0d boundaries planned", edge_round));
     end
     if (mode == 1) begin
       for (int d = 0; d < NUM_DOMAINS; d++) begin
