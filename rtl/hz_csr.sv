@@ -55,10 +55,11 @@ module hz_csr
   localparam int STATUS_WRMODE_BIT = 9;
   localparam int STATUS_PERIODIC_BIT = 10;
   localparam int STATUS_PENDING_BIT = 11;
-  localparam int NUM_DOM_REGS = 4;
+  localparam int NUM_DOM_REGS = 5;
   localparam int NUM_TIM_W_FIELDS = 26;
   localparam int GLOBAL_FIELD_W = 24;
-  localparam int DOM_FIELD_W = 16;
+  localparam int DOM_FIELD_W = 19;
+  localparam int ROT_MAX = 8;
   localparam logic [1:0] RFM_COUNT_RSVD = 2'd3;
 
   // ===========================================================================
@@ -76,12 +77,14 @@ module hz_csr
   logic                     hit_ref;
   logic                     hit_prd_period;
   logic                     hit_prd_cfg;
+  logic                     hit_prd_rot;
   logic                     hit_id;
   logic                     hit_timing;
   logic    [           4:0] timing_index;
   logic                     hit_dom;
   domain_t                  dom_index;
   logic    [           2:0] dom_reg;
+  logic    [           2:0] dom_sel;
   logic                     hit_cnt;
   logic                     cnt_high;
   cnt_id_t                  cnt_id;
@@ -102,6 +105,7 @@ module hz_csr
   assign hit_ref        = (addr == REG_REF);
   assign hit_prd_period = (addr == REG_PRD_PERIOD);
   assign hit_prd_cfg    = (addr == REG_PRD_CFG);
+  assign hit_prd_rot    = (addr == REG_PRD_ROT);
   assign hit_id         = (addr == REG_ID);
 
   assign hit_timing     = (addr >= REG_TIMING_BASE) && (int'(timing_offset) < NUM_TIMING_REGS);
@@ -111,6 +115,7 @@ module hz_csr
   assign dom_index      = addr[8:5];
   assign dom_reg        = addr[4:2];
   assign hit_dom        = (addr[11:9] == REG_DOM_BASE[11:9]) && (int'(dom_reg) < NUM_DOM_REGS);
+  assign dom_sel        = hit_dom ? dom_reg : '0;
 
   // Counters, per domain at 0x400 to 0x7FF and global from 0x800
   always_comb begin
@@ -131,7 +136,7 @@ module hz_csr
   assign hit_cfg = hit_sched || hit_rdidle || hit_abo || hit_ref || hit_prd_period ||
                    hit_prd_cfg || hit_timing;
   assign hit_any = hit_ctrl || hit_apply || hit_mode || hit_status || hit_id || hit_cfg ||
-                   hit_dom || hit_cnt;
+                   hit_prd_rot || hit_dom || hit_cnt;
 
   // ===========================================================================
   // APB transfer
@@ -195,6 +200,8 @@ module hz_csr
   logic [         CYC_W-1:0] prd_period_r;
   logic [               7:0] prd_quiet_r;
   logic [               7:0] prd_act_cap_r;
+  logic [     PRD_ROT_W-1:0] rot_shadow_r;
+  logic [     PRD_ROT_W-1:0] rot_live_r;
 
   logic                      ctrl_enable_nxt;
   logic                      ctrl_ref_en_nxt;
@@ -215,6 +222,8 @@ module hz_csr
   logic [         CYC_W-1:0] prd_period_nxt;
   logic [               7:0] prd_quiet_nxt;
   logic [               7:0] prd_act_cap_nxt;
+  logic [     PRD_ROT_W-1:0] rot_shadow_nxt;
+  logic [     PRD_ROT_W-1:0] rot_live_nxt;
 
   logic [    APB_DATA_W-1:0] ctrl_word;
   logic [    APB_DATA_W-1:0] apply_word;
@@ -226,6 +235,7 @@ module hz_csr
   logic [    APB_DATA_W-1:0] ref_word;
   logic [    APB_DATA_W-1:0] prd_period_word;
   logic [    APB_DATA_W-1:0] prd_cfg_word;
+  logic [    APB_DATA_W-1:0] prd_rot_word;
   logic [GLOBAL_FIELD_W-1:0] merged_word;
   logic [     NUM_FLAGS-1:0] flag_events;
   logic [     NUM_FLAGS-1:0] flag_clear;
@@ -249,6 +259,7 @@ module hz_csr
   assign ref_word = {21'b0, ref_pullin_r, 1'b0, ref_postpone_r, 3'b0, ref_same_bank_r};
   assign prd_period_word = {16'b0, prd_period_r};
   assign prd_cfg_word = {16'b0, prd_act_cap_r, prd_quiet_r};
+  assign prd_rot_word = {{(APB_DATA_W - PRD_ROT_W) {1'b0}}, rot_shadow_r};
 
   assign flag_events[FLAG_ALERT] = i_evt_alert_periodic;
   assign flag_events[FLAG_LATE] = i_prd_late;
@@ -280,6 +291,8 @@ module hz_csr
       merged_word = GLOBAL_FIELD_W'(merge_lanes(prd_period_word, i_apb_pwdata, i_apb_pstrb));
     end else if (hit_prd_cfg) begin
       merged_word = GLOBAL_FIELD_W'(merge_lanes(prd_cfg_word, i_apb_pwdata, i_apb_pstrb));
+    end else if (hit_prd_rot) begin
+      merged_word = GLOBAL_FIELD_W'(merge_lanes(prd_rot_word, i_apb_pwdata, i_apb_pstrb));
     end
   end
 
@@ -300,6 +313,7 @@ module hz_csr
     prd_period_nxt     = prd_period_r;
     prd_quiet_nxt      = prd_quiet_r;
     prd_act_cap_nxt    = prd_act_cap_r;
+    rot_shadow_nxt     = rot_shadow_r;
 
     if (wr_done) begin
       if (hit_ctrl) begin
@@ -336,6 +350,17 @@ module hz_csr
         prd_quiet_nxt   = merged_word[7:0];
         prd_act_cap_nxt = merged_word[15:8];
       end
+
+      // A rotation length of 0 is stored as 1, and one above 8 as 8
+      if (hit_prd_rot) begin
+        if (merged_word[PRD_ROT_W-1:0] == '0) begin
+          rot_shadow_nxt = PRD_ROT_W'(1);
+        end else if (merged_word[PRD_ROT_W-1:0] > PRD_ROT_W'(unsigned'(ROT_MAX))) begin
+          rot_shadow_nxt = PRD_ROT_W'(unsigned'(ROT_MAX));
+        end else begin
+          rot_shadow_nxt = merged_word[PRD_ROT_W-1:0];
+        end
+      end
     end
   end
 
@@ -344,6 +369,7 @@ module hz_csr
 
   assign apply_pending_nxt = apply_request || (apply_pending_r && !apply_now);
   assign mode_live_nxt     = apply_now ? mode_shadow_r : mode_live_r;
+  assign rot_live_nxt      = apply_now ? rot_shadow_r : rot_live_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -366,6 +392,8 @@ module hz_csr
       prd_period_r     <= 16'd682;
       prd_quiet_r      <= 8'd32;
       prd_act_cap_r    <= 8'd5;
+      rot_shadow_r     <= PRD_ROT_W'(PRD_ROT_RESET);
+      rot_live_r       <= PRD_ROT_W'(PRD_ROT_RESET);
     end else begin
       ctrl_enable_r    <= ctrl_enable_nxt;
       ctrl_ref_en_r    <= ctrl_ref_en_nxt;
@@ -386,6 +414,8 @@ module hz_csr
       prd_period_r     <= prd_period_nxt;
       prd_quiet_r      <= prd_quiet_nxt;
       prd_act_cap_r    <= prd_act_cap_nxt;
+      rot_shadow_r     <= rot_shadow_nxt;
+      rot_live_r       <= rot_live_nxt;
     end
   end
 
@@ -446,6 +476,14 @@ module hz_csr
   // ===========================================================================
   // Per-domain shadow and live registers
   // ===========================================================================
+  // The rotation phase resets to the domain index modulo the reset length
+  function automatic dom_cfg_t dom_reset(int domain);
+    dom_cfg_t value;
+    value           = DOM_CFG_RESET;
+    value.prd_phase = PRD_PHASE_W'(unsigned'(domain % PRD_ROT_RESET));
+    return value;
+  endfunction
+
   dom_cfg_t                  dom_shadow_r[NUM_DOMAINS];
   dom_cfg_t                  dom_live_r  [NUM_DOMAINS];
   logic     [APB_DATA_W-1:0] dom_word    [NUM_DOMAINS] [NUM_DOM_REGS];
@@ -460,27 +498,33 @@ module hz_csr
     assign dom_word[d][1] = {18'b0, dom_shadow_r[d].wr_cap, 1'b0, dom_shadow_r[d].rd_cap};
     assign dom_word[d][2] = {24'b0, dom_shadow_r[d].budget};
     assign dom_word[d][3] = {16'b0, dom_shadow_r[d].starve};
+    assign dom_word[d][4] = {13'b0, dom_shadow_r[d].prd_phase, 8'b0, dom_shadow_r[d].prd_quota};
 
     assign write_hit = wr_done && hit_dom && (int'(dom_index) == d);
-    assign merged = DOM_FIELD_W'(merge_lanes(dom_word[d][dom_reg[1:0]], i_apb_pwdata, i_apb_pstrb));
+    assign merged = DOM_FIELD_W'(merge_lanes(dom_word[d][dom_sel], i_apb_pwdata, i_apb_pstrb));
 
     always_comb begin
       shadow_nxt = dom_shadow_r[d];
       if (write_hit) begin
-        case (dom_reg[1:0])
-          2'd0: begin
+        case (dom_sel)
+          3'd0: begin
             shadow_nxt.enable = merged[0];
             shadow_nxt.weight = merged[15:8];
           end
-          2'd1: begin
+          3'd1: begin
             shadow_nxt.rd_cap = merged[6:0];
             shadow_nxt.wr_cap = merged[13:8];
           end
-          2'd2: begin
+          3'd2: begin
             shadow_nxt.budget = merged[7:0];
           end
-          default: begin
+          3'd3: begin
             shadow_nxt.starve = merged[15:0];
+          end
+          default: begin
+            // A quota of 0 is stored as 1
+            shadow_nxt.prd_quota = (merged[7:0] == '0) ? QUOTA_W'(1) : merged[7:0];
+            shadow_nxt.prd_phase = merged[18:16];
           end
         endcase
       end
@@ -490,8 +534,8 @@ module hz_csr
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        dom_shadow_r[d] <= DOM_CFG_RESET;
-        dom_live_r[d]   <= DOM_CFG_RESET;
+        dom_shadow_r[d] <= dom_reset(d);
+        dom_live_r[d]   <= dom_reset(d);
       end else begin
         dom_shadow_r[d] <= shadow_nxt;
         dom_live_r[d]   <= live_nxt;
@@ -573,12 +617,14 @@ module hz_csr
       fetch_data_nxt = prd_period_word;
     end else if (hit_prd_cfg) begin
       fetch_data_nxt = prd_cfg_word;
+    end else if (hit_prd_rot) begin
+      fetch_data_nxt = prd_rot_word;
     end else if (hit_id) begin
       fetch_data_nxt = ID_VALUE;
     end else if (hit_timing) begin
       fetch_data_nxt = timing_word[timing_index];
     end else if (hit_dom) begin
-      fetch_data_nxt = dom_word[dom_index][dom_reg[1:0]];
+      fetch_data_nxt = dom_word[dom_index][dom_sel];
     end else if (hit_cnt) begin
       if (!cnt_high) begin
         fetch_data_nxt = sel_count[CNT_HALF_W-1:0];
@@ -629,7 +675,7 @@ module hz_csr
     o_ctrl.prd_period     = prd_period_r;
     o_ctrl.prd_quiet      = prd_quiet_r;
     o_ctrl.prd_act_cap    = prd_act_cap_r;
-    o_ctrl.prd_rot_len    = PRD_ROT_W'(PRD_ROT_RESET);
+    o_ctrl.prd_rot_len    = rot_live_r;
   end
 
   assign o_dom_cfg = dom_live_r;
@@ -689,6 +735,9 @@ module hz_csr
   )) == $past(
       flag_events
   )));
+  a_rot_len_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rot_live_r != '0) && (rot_live_r <= PRD_ROT_W'(unsigned'(ROT_MAX))));
   a_rfm_count_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rfm_count_r != RFM_COUNT_RSVD);
   a_write_one_target :
@@ -704,6 +753,7 @@ module hz_csr
         hit_ref,
         hit_prd_period,
         hit_prd_cfg,
+        hit_prd_rot,
         hit_id,
         hit_timing,
         hit_dom,
@@ -727,6 +777,8 @@ module hz_csr
 
     a_live_at_apply :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !apply_now |=> (live == live_q));
+    a_quota_legal :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) live.prd_quota != '0);
   end
 `endif
 

@@ -40,6 +40,8 @@ rtl/hz_prac_count.sv
 rtl/hz_prac_budget.sv
 rtl/hz_prac_attr.sv
 rtl/hz_prac_periodic.sv
+rtl/hz_prac_quota.sv
+rtl/hz_prac_quota_check.sv
 rtl/hz_prac.sv
 rtl/hz_csr_pkg.sv
 rtl/hz_csr_counter.sv

@@ -133,7 +133,9 @@ module hz_prac
   // ===========================================================================
   // Activation budgets
   // ===========================================================================
-  logic [BUDGET_W-1:0] budget[NUM_DOMAINS];
+  logic [   BUDGET_W-1:0] budget             [NUM_DOMAINS];
+  logic [NUM_DOMAINS-1:0] dom_at_budget;
+  logic [NUM_DOMAINS-1:0] dom_quota_throttle;
 
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_budget
     assign budget[d] = i_dom_cfg[d].budget;
@@ -151,32 +153,72 @@ module hz_prac
       .o_throttle_set_valid (o_throttle_set_valid),
       .o_throttle_set_domain(o_throttle_set_domain),
       .o_throttle_set_bank  (o_throttle_set_bank),
-      .o_dom_at_budget      (o_dom_at_budget)
+      .o_dom_at_budget      (dom_at_budget)
   );
+
+  // In periodic mode a domain held by its quota or its phase also counts as
+  // at budget, so the front end takes no long burst from it
+  assign o_dom_at_budget = dom_at_budget | dom_quota_throttle;
 
   // ===========================================================================
   // Periodic quotas
   // ===========================================================================
-  assign o_at_quota         = '0;
-  assign o_quota_set_valid  = 1'b0;
-  assign o_quota_set_domain = '0;
-  assign o_quota_set_bank   = '0;
-  assign o_quota_clear      = '0;
-  assign o_off_phase        = '0;
-  assign o_evt_quota_over   = 1'b0;
+  logic [    QUOTA_W-1:0] quota        [NUM_DOMAINS];
+  logic [PRD_PHASE_W-1:0] phase        [NUM_DOMAINS];
+  logic [NUM_DOMAINS-1:0] dom_enable;
+  logic [  NUM_RANKS-1:0] period_start;
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_quota
+    assign quota[d]      = i_dom_cfg[d].prd_quota;
+    assign phase[d]      = i_dom_cfg[d].prd_phase;
+    assign dom_enable[d] = i_dom_cfg[d].enable;
+  end
+
+  hz_prac_quota u_quota (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_enable          (i_ctrl.enable),
+      .i_periodic        (i_ctrl.periodic),
+      .i_rot_len         (i_ctrl.prd_rot_len),
+      .i_quota           (quota),
+      .i_phase           (phase),
+      .i_period_start    (period_start),
+      .i_act_valid       (act_valid),
+      .i_act_domain      (act_domain),
+      .i_act_bank        (act_bank),
+      .o_at_quota        (o_at_quota),
+      .o_quota_set_valid (o_quota_set_valid),
+      .o_quota_set_domain(o_quota_set_domain),
+      .o_quota_set_bank  (o_quota_set_bank),
+      .o_quota_clear     (o_quota_clear),
+      .o_off_phase       (o_off_phase),
+      .o_dom_throttle    (dom_quota_throttle)
+  );
+
+  hz_prac_quota_check u_quota_check (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_dom_enable(dom_enable),
+      .i_quota     (quota),
+      .i_phase     (phase),
+      .i_rot_len   (i_ctrl.prd_rot_len),
+      .i_act_cap   (i_ctrl.prd_act_cap),
+      .o_over      (o_evt_quota_over)
+  );
 
   // ===========================================================================
   // Periodic RFM grid
   // ===========================================================================
   hz_prac_periodic u_periodic (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_enable   (i_ctrl.enable),
-      .i_periodic (i_ctrl.periodic),
-      .i_period   (i_ctrl.prd_period),
-      .i_quiet    (i_ctrl.prd_quiet),
-      .o_prd_quiet(o_prd_quiet),
-      .o_prd_slot (o_prd_slot)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_enable      (i_ctrl.enable),
+      .i_periodic    (i_ctrl.periodic),
+      .i_period      (i_ctrl.prd_period),
+      .i_quiet       (i_ctrl.prd_quiet),
+      .o_prd_quiet   (o_prd_quiet),
+      .o_prd_slot    (o_prd_slot),
+      .o_period_start(period_start)
   );
 
   // ===========================================================================

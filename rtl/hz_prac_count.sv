@@ -99,12 +99,12 @@ module hz_prac_count
   logic [ COUNT_LANE_W-1:0] s2_lane;
   logic                     s2_restart;
 
-  assign s2_pair    = {s2_domain_r, s2_bank_r};
-  assign s2_lane    = s2_domain_r[COUNT_LANE_W-1:0];
+  assign s2_pair = {s2_domain_r, s2_bank_r};
+  assign s2_lane = s2_domain_r[COUNT_LANE_W-1:0];
   assign s2_restart = i_clear_all || i_clear_rank[s2_bank_r[BANK_W-1]];
   assign old_count  = (pair_valid_r[s2_pair] && !s2_restart) ?
                       rd_data[int'(s2_lane)*COUNT_W+:COUNT_W] : '0;
-  assign new_count  = (old_count == '1) ? old_count : old_count + 1'b1;
+  assign new_count = (old_count == '1) ? old_count : old_count + 1'b1;
 
   always_comb begin
     wr_data                                 = rd_data;

@@ -13,7 +13,10 @@ module hz_prac_periodic
     input logic [      7:0] i_quiet,
 
     output logic [NUM_RANKS-1:0] o_prd_quiet,
-    output logic [NUM_RANKS-1:0] o_prd_slot
+    output logic [NUM_RANKS-1:0] o_prd_slot,
+
+    // Slot cycle of every grid period, in either mode
+    output logic [NUM_RANKS-1:0] o_period_start
 );
 
   // ===========================================================================
@@ -23,11 +26,12 @@ module hz_prac_periodic
   // Each counter gives the cycles left to its rank's slot. Rank 1 starts half
   // a period behind rank 0. Both run from enable whatever the mode, so a mode
   // change cannot move the grid.
-  logic [    CYC_W-1:0] to_slot_r  [NUM_RANKS];
-  logic [    CYC_W-1:0] start_value[NUM_RANKS];
+  logic [    CYC_W-1:0] to_slot_r      [NUM_RANKS];
+  logic [    CYC_W-1:0] start_value    [NUM_RANKS];
   logic [NUM_RANKS-1:0] armed_r;
   logic [NUM_RANKS-1:0] quiet_r;
   logic [NUM_RANKS-1:0] slot_r;
+  logic [NUM_RANKS-1:0] period_start_r;
 
   assign start_value[0] = i_period - 1'b1;
   assign start_value[1] = (i_period >> 1) - 1'b1;
@@ -48,6 +52,7 @@ module hz_prac_periodic
         armed_r[r]   <= 1'b0;
         quiet_r[r]   <= 1'b0;
         slot_r[r]    <= 1'b0;
+        period_start_r[r] <= 1'b0;
       end else begin
         to_slot_r[r] <= at_slot ? i_period - 1'b1 : to_slot_r[r] - 1'b1;
         if (window_first) begin
@@ -56,13 +61,15 @@ module hz_prac_periodic
           armed_r[r] <= 1'b0;
         end
         quiet_r[r] <= in_window && (window_first ? i_periodic : armed_r[r]);
-        slot_r[r]  <= at_slot && ((i_quiet == '0) ? i_periodic : armed_r[r]);
+        slot_r[r] <= at_slot && ((i_quiet == '0) ? i_periodic : armed_r[r]);
+        period_start_r[r] <= at_slot;
       end
     end
   end
 
   assign o_prd_quiet = quiet_r;
-  assign o_prd_slot  = slot_r;
+  assign o_prd_slot = slot_r;
+  assign o_period_start = period_start_r;
 
   // ===========================================================================
   // Assertions
@@ -75,6 +82,8 @@ module hz_prac_periodic
                                          (o_prd_slot[0] && (i_quiet != '0)) |-> $past(
       o_prd_quiet[0]
   ));
+  a_slot_on_grid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_prd_slot & ~o_period_start) == '0);
   a_slots_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_prd_slot[0] && o_prd_slot[1]));
 `endif

@@ -18,6 +18,7 @@
 #define HZ_REG_REF                     0x01Cu
 #define HZ_REG_PRD_PERIOD              0x020u
 #define HZ_REG_PRD_CFG                 0x024u
+#define HZ_REG_PRD_ROT                 0x028u
 #define HZ_REG_ID                      0x03Cu
 
 #define HZ_ID_VALUE                    0x485A0100u
@@ -45,6 +46,8 @@
 #define HZ_STATUS_PRD_LATE_MASK        0x00000002u
 #define HZ_STATUS_RD_UNEXPECTED_SHIFT  2u
 #define HZ_STATUS_RD_UNEXPECTED_MASK   0x00000004u
+#define HZ_STATUS_QUOTA_OVER_SHIFT     3u
+#define HZ_STATUS_QUOTA_OVER_MASK      0x00000008u
 #define HZ_STATUS_EPISODE_SHIFT        8u
 #define HZ_STATUS_EPISODE_MASK         0x00000100u
 #define HZ_STATUS_WRITE_MODE_SHIFT     9u
@@ -53,7 +56,7 @@
 #define HZ_STATUS_PERIODIC_LIVE_MASK   0x00000400u
 #define HZ_STATUS_APPLY_PENDING_SHIFT  11u
 #define HZ_STATUS_APPLY_PENDING_MASK   0x00000800u
-#define HZ_STATUS_W1C_MASK             0x00000007u
+#define HZ_STATUS_W1C_MASK             0x0000000Fu
 #define HZ_STATUS_RESET                0x00000000u
 
 #define HZ_SCHED_WQ_HIGH_SHIFT         0u
@@ -98,6 +101,12 @@
 #define HZ_PRD_CFG_ACT_CAP_SHIFT       8u
 #define HZ_PRD_CFG_ACT_CAP_MASK        0x0000FF00u
 #define HZ_PRD_CFG_RESET               0x00000520u
+
+/* Shadow register. 0 is stored as 1 and values above 8 as 8. */
+#define HZ_PRD_ROT_ROT_LEN_SHIFT       0u
+#define HZ_PRD_ROT_ROT_LEN_MASK        0x0000000Fu
+#define HZ_PRD_ROT_ROT_LEN_MAX         8u
+#define HZ_PRD_ROT_RESET               0x00000004u
 
 /* ========================================================================== */
 /* Timing registers, one field each at bit 0                                  */
@@ -186,11 +195,13 @@
 #define HZ_DOM_CAPS_OFFSET             0x04u
 #define HZ_DOM_BUDGET_OFFSET           0x08u
 #define HZ_DOM_STARVE_OFFSET           0x0Cu
+#define HZ_DOM_PRD_OFFSET              0x10u
 
 #define HZ_REG_DOM_CTRL(d)             (HZ_REG_DOM_BASE + HZ_DOM_STRIDE * (d) + HZ_DOM_CTRL_OFFSET)
 #define HZ_REG_DOM_CAPS(d)             (HZ_REG_DOM_BASE + HZ_DOM_STRIDE * (d) + HZ_DOM_CAPS_OFFSET)
 #define HZ_REG_DOM_BUDGET(d)           (HZ_REG_DOM_BASE + HZ_DOM_STRIDE * (d) + HZ_DOM_BUDGET_OFFSET)
 #define HZ_REG_DOM_STARVE(d)           (HZ_REG_DOM_BASE + HZ_DOM_STRIDE * (d) + HZ_DOM_STARVE_OFFSET)
+#define HZ_REG_DOM_PRD(d)              (HZ_REG_DOM_BASE + HZ_DOM_STRIDE * (d) + HZ_DOM_PRD_OFFSET)
 
 #define HZ_DOM_CTRL_ENABLE_SHIFT       0u
 #define HZ_DOM_CTRL_ENABLE_MASK        0x00000001u
@@ -211,6 +222,13 @@
 #define HZ_DOM_STARVE_CYCLES_SHIFT     0u
 #define HZ_DOM_STARVE_CYCLES_MASK      0x0000FFFFu
 #define HZ_DOM_STARVE_RESET            0x00000400u
+
+/* QUOTA 0 is stored as 1. PHASE resets to the domain index modulo 4. */
+#define HZ_DOM_PRD_QUOTA_SHIFT         0u
+#define HZ_DOM_PRD_QUOTA_MASK          0x000000FFu
+#define HZ_DOM_PRD_PHASE_SHIFT         16u
+#define HZ_DOM_PRD_PHASE_MASK          0x00070000u
+#define HZ_DOM_PRD_RESET(d)            (0x00000001u | ((((d) % 4u)) << HZ_DOM_PRD_PHASE_SHIFT))
 
 /* ========================================================================== */
 /* Counters                                                                   */

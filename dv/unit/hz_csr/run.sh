@@ -6,7 +6,7 @@ set -u
 
 binary=$1
 results=$2
-tests="reset_values access pslverr apply sticky counters carry first_cycle reset_mid random"
+tests="reset_values access pslverr apply sticky counters carry first_cycle reset_mid random prd_regs header"
 seeds="1 2 3"
 
 for test in $tests; do

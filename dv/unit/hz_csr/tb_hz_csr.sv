@@ -12,6 +12,8 @@ module tb_hz_csr;
   localparam int MAX_ERRORS = 10;
   localparam int NUM_KINDS = 5;
   localparam int NUM_GLOBAL = 3;
+  localparam int NUM_DOM_REGS = 5;
+  localparam int NUM_FLAGS = 4;
 
   // ===========================================================================
   // Register map as software sees it
@@ -26,6 +28,7 @@ module tb_hz_csr;
   localparam logic [11:0] A_REF = 12'h01C;
   localparam logic [11:0] A_PRD_PERIOD = 12'h020;
   localparam logic [11:0] A_PRD_CFG = 12'h024;
+  localparam logic [11:0] A_PRD_ROT = 12'h028;
   localparam logic [11:0] A_ID = 12'h03C;
   localparam logic [11:0] A_TIMING = 12'h040;
   localparam logic [11:0] A_DOM = 12'h200;
@@ -107,6 +110,7 @@ module tb_hz_csr;
   logic                          evt_prd_rfm;
   logic                          evt_alert_periodic;
   logic                          prd_late;
+  logic                          quota_over;
   logic                          rd_unexpected;
 
   hz_csr u_dut (
@@ -139,6 +143,7 @@ module tb_hz_csr;
       .i_evt_prd_rfm       (evt_prd_rfm),
       .i_evt_alert_periodic(evt_alert_periodic),
       .i_prd_late          (prd_late),
+      .i_quota_over        (quota_over),
       .i_rd_unexpected     (rd_unexpected)
   );
 
@@ -173,9 +178,10 @@ module tb_hz_csr;
   logic            [31:0] reg_val       [int];
   bit                     reg_cfg       [int];
   logic            [31:0] mode_live;
-  logic            [31:0] dom_live      [NUM_DOMAINS] [        4];
+  logic            [31:0] rot_live;
+  logic            [31:0] dom_live      [NUM_DOMAINS] [NUM_DOM_REGS];
   bit                     apply_pending;
-  logic            [ 2:0] flags;
+  logic            [ 3:0] flags;
   longint unsigned        dom_count     [NUM_DOMAINS] [NUM_KINDS];
   longint unsigned        glob_count    [ NUM_GLOBAL];
   bit                     snap_valid;
@@ -197,6 +203,7 @@ module tb_hz_csr;
     add_reg(int'(A_REF), 32'h0000_0771, 32'h0000_0440, 1'b1);
     add_reg(int'(A_PRD_PERIOD), 32'h0000_FFFF, 32'h0000_02AA, 1'b1);
     add_reg(int'(A_PRD_CFG), 32'h0000_FFFF, 32'h0000_0520, 1'b1);
+    add_reg(int'(A_PRD_ROT), 32'h0000_000F, 32'h0000_0004, 1'b0);
     for (int i = 0; i < 29; i++) begin
       logic [31:0] mask;
       mask = (i < 26) ? 32'h7FF : (i == 26) ? 32'hFFFF : 32'hF;
@@ -207,6 +214,7 @@ module tb_hz_csr;
       add_reg(int'(A_DOM) + 32 * d + 4, 32'h0000_3F7F, 32'h0000_0810, 1'b0);
       add_reg(int'(A_DOM) + 32 * d + 8, 32'h0000_00FF, 32'h0000_0000, 1'b0);
       add_reg(int'(A_DOM) + 32 * d + 12, 32'h0000_FFFF, 32'h0000_0400, 1'b0);
+      add_reg(int'(A_DOM) + 32 * d + 16, 32'h0007_00FF, 32'h0000_0001 | ((d % 4) << 16), 1'b0);
     end
   endfunction
 
@@ -215,8 +223,9 @@ module tb_hz_csr;
       reg_val[a] = reg_reset[a];
     end
     mode_live = 32'h0;
+    rot_live  = 32'h4;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
-      for (int r = 0; r < 4; r++) begin
+      for (int r = 0; r < NUM_DOM_REGS; r++) begin
         dom_live[d][r] = reg_reset[int'(A_DOM)+32*d+4*r];
       end
     end
@@ -293,7 +302,7 @@ module tb_hz_csr;
       K_PLAIN: return reg_val[addr&32'hFFC];
       K_APPLY: return {31'b0, apply_pending};
       K_STATUS:
-      return {20'b0, apply_pending, mode_live[0], write_mode, episode_active, 5'b0, flags};
+      return {20'b0, apply_pending, mode_live[0], write_mode, episode_active, 4'b0, flags};
       K_ID: return 32'h485A_0100;
       K_CNT_LO: return counter_value(counter) [31:0];
       K_CNT_HI: begin
@@ -350,6 +359,7 @@ module tb_hz_csr;
   int              evt_pct;
   int              focus_domain;
   int              flag_pct;
+  int              quota_pulses;
   int              interval_pct;
   bit              interval_next;
   longint          reset_from;
@@ -402,6 +412,8 @@ module tb_hz_csr;
     evt_alert_periodic = ($urandom_range(0, 99) < flag_pct);
     prd_late           = ($urandom_range(0, 99) < flag_pct);
     rd_unexpected      = ($urandom_range(0, 99) < flag_pct);
+    quota_over         = ($urandom_range(0, 99) < flag_pct) || (quota_pulses > 0);
+    if (quota_pulses > 0) quota_pulses--;
 
     if ($urandom_range(0, 49) == 0) begin
       episode_active = 1'($urandom());
@@ -495,6 +507,7 @@ module tb_hz_csr;
     exp_ctrl.prd_period     = 16'(field(int'(A_PRD_PERIOD), 0, 16));
     exp_ctrl.prd_quiet      = 8'(field(int'(A_PRD_CFG), 0, 8));
     exp_ctrl.prd_act_cap    = 8'(field(int'(A_PRD_CFG), 8, 8));
+    exp_ctrl.prd_rot_len    = rot_live[3:0];
     if (ctrl !== exp_ctrl) begin
       fail($sformatf("o_ctrl %h expected %h", ctrl, exp_ctrl));
     end
@@ -506,6 +519,8 @@ module tb_hz_csr;
       exp_dom.wr_cap = dom_live[d][1][13:8];
       exp_dom.budget = dom_live[d][2][7:0];
       exp_dom.starve = dom_live[d][3][15:0];
+      exp_dom.prd_quota = dom_live[d][4][7:0];
+      exp_dom.prd_phase = dom_live[d][4][18:16];
       if (dom_cfg[d] !== exp_dom) begin
         fail($sformatf("o_dom_cfg[%0d] %h expected %h", d, dom_cfg[d], exp_dom));
       end
@@ -524,6 +539,14 @@ module tb_hz_csr;
         merged = ((reg_val[word] & ~lanes(strobe)) | (data & lanes(strobe))) & reg_mask[word];
         if ((word == int'(A_ABO)) && (merged[9:8] == 2'd3)) begin
           merged[9:8] = 2'd2;
+        end
+        if (word == int'(A_PRD_ROT)) begin
+          if (merged[3:0] == 4'd0) merged[3:0] = 4'd1;
+          if (merged[3:0] > 4'd8) merged[3:0] = 4'd8;
+        end
+        if ((word >= int'(A_DOM)) && (word < int'(A_CNT)) && ((word % 32) == 16) &&
+            (merged[7:0] == 8'd0)) begin
+          merged[7:0] = 8'd1;
         end
         reg_val[word] = merged;
       end
@@ -566,7 +589,7 @@ module tb_hz_csr;
     bit           apply_request;
     bit           done;
     logic  [31:0] done_high;
-    logic  [ 2:0] clear;
+    logic  [ 3:0] clear;
     int           counter;
     kind_e        kind;
 
@@ -627,8 +650,9 @@ module tb_hz_csr;
     apply_now = apply_pending && (!reg_val[int'(A_CTRL)][0] || interval_start);
     if (apply_now) begin
       mode_live = reg_val[int'(A_MODE)];
+      rot_live  = reg_val[int'(A_PRD_ROT)];
       for (int d = 0; d < NUM_DOMAINS; d++) begin
-        for (int r = 0; r < 4; r++) begin
+        for (int r = 0; r < NUM_DOM_REGS; r++) begin
           dom_live[d][r] = reg_val[int'(A_DOM)+32*d+4*r];
         end
       end
@@ -644,7 +668,7 @@ module tb_hz_csr;
           apply_request = 1'b1;
         end
         if ((kind == K_STATUS) && apb_cur.strobe[0]) begin
-          clear = apb_cur.data[2:0];
+          clear = apb_cur.data[3:0];
         end
       end else if (kind == K_CNT_LO) begin
         snap_valid = 1'b1;
@@ -654,7 +678,7 @@ module tb_hz_csr;
     end
 
     apply_pending = apply_request || (apply_pending && !apply_now);
-    flags = {rd_unexpected, prd_late, evt_alert_periodic} | (flags & ~clear);
+    flags = {quota_over, rd_unexpected, prd_late, evt_alert_periodic} | (flags & ~clear);
 
     if (done) begin
       apb_cur.done = 1'b1;
@@ -678,6 +702,7 @@ module tb_hz_csr;
     evt_pct        = 0;
     focus_domain   = -1;
     flag_pct       = 0;
+    quota_pulses   = 0;
     interval_pct   = 0;
     reset_from     = 0;
     reset_until    = 4;
@@ -871,7 +896,15 @@ module tb_hz_csr;
     if (data != 32'h485A_0100) begin
       fail($sformatf("ID %h", data));
     end
-    if ((timing !== TIMING_RESET) || (dom_cfg[7] !== DOM_CFG_RESET)) begin
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      dom_cfg_t expected;
+      expected           = DOM_CFG_RESET;
+      expected.prd_phase = 3'(d % 4);
+      if (dom_cfg[d] !== expected) begin
+        fail($sformatf("domain %0d live reset value differs from the package constant", d));
+      end
+    end
+    if ((timing !== TIMING_RESET) || (ctrl.prd_rot_len !== 4'(PRD_ROT_RESET))) begin
       fail("live reset values differ from the package constants");
     end
   endtask
@@ -902,16 +935,15 @@ module tb_hz_csr;
     int          counter;
 
     holes = '{
-        12'h028,
         12'h02C,
         12'h030,
         12'h038,
         12'h0B4,
         12'h0B8,
         12'h1FC,
-        12'h210,
+        12'h214,
         12'h21C,
-        12'h3F0,
+        12'h3F4,
         12'h3FC,
         12'h428,
         12'h43C,
@@ -971,8 +1003,10 @@ module tb_hz_csr;
       apb_write(int'(A_DOM) + 32 * d + 4, $urandom());
       apb_write(int'(A_DOM) + 32 * d + 8, $urandom());
       apb_write(int'(A_DOM) + 32 * d + 12, $urandom());
+      apb_write(int'(A_DOM) + 32 * d + 16, $urandom());
     end
     apb_write(int'(A_MODE), 32'h1);
+    apb_write(int'(A_PRD_ROT), 32'($urandom_range(0, 15)));
     read_all();
     apb_write(int'(A_APPLY), 32'h1);
     apb_read(int'(A_APPLY), data, err);
@@ -988,6 +1022,8 @@ module tb_hz_csr;
     apb_write(int'(A_CTRL), 32'h3);
     for (int round = 0; round < 4; round++) begin
       apb_write(int'(A_DOM) + 32 * round + 8, $urandom());
+      apb_write(int'(A_DOM) + 32 * round + 16, $urandom());
+      apb_write(int'(A_PRD_ROT), 32'($urandom_range(0, 15)));
       apb_write(int'(A_MODE), 32'(round % 2));
       apb_write(int'(A_APPLY), 32'h0);
       apb_write(int'(A_APPLY), 32'h1, 4'h2);
@@ -1044,7 +1080,7 @@ module tb_hz_csr;
     apb_read(int'(A_STATUS), data, err);
     apb_write(int'(A_STATUS), 32'hFFFF_FFFF);
     apb_read(int'(A_STATUS), data, err);
-    if (data[2:0] != 0) begin
+    if (data[3:0] != 0) begin
       fail("flags not cleared");
     end
   endtask
@@ -1230,6 +1266,236 @@ module tb_hz_csr;
     flag_pct = 0;
   endtask
 
+  // Periodic rotation and quota registers, with values from the register table
+  task automatic expect_read(int addr, logic [31:0] expected, logic [31:0] mask = '1);
+    logic [31:0] data;
+    bit          err;
+    apb_read(addr, data, err);
+    if (err || ((data & mask) !== expected)) begin
+      fail($sformatf("read %h = %h err %0b, expected %h", addr, data, err, expected));
+    end
+  endtask
+
+  task automatic test_prd_regs();
+    int rot_in [6] = '{0, 1, 5, 8, 9, 15};
+    int rot_out[6] = '{1, 1, 5, 8, 8, 8};
+    int dom;
+
+    expect_read(int'(A_PRD_ROT), 32'h4);
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      expect_read(int'(A_DOM) + 32 * d + 16, 32'h1 | 32'((d % 4) << 16));
+    end
+
+    // Stored values and clamps, shadow only until the apply
+    foreach (rot_in[i]) begin
+      apb_write(int'(A_PRD_ROT), 32'hFFFF_FFF0 | 32'(rot_in[i]));
+      expect_read(int'(A_PRD_ROT), 32'(rot_out[i]));
+      if (ctrl.prd_rot_len !== 4'd4) fail("ROT_LEN live before the apply");
+    end
+    dom = $urandom_range(0, NUM_DOMAINS - 1);
+    apb_write(int'(A_DOM) + 32 * dom + 16, 32'h0);
+    expect_read(int'(A_DOM) + 32 * dom + 16, 32'h0000_0001);
+    apb_write(int'(A_DOM) + 32 * dom + 16, 32'hFFFF_FFFF);
+    expect_read(int'(A_DOM) + 32 * dom + 16, 32'h0007_00FF);
+    apb_write(int'(A_DOM) + 32 * dom + 16, 32'h0002_0000, 4'h4);
+    expect_read(int'(A_DOM) + 32 * dom + 16, 32'h0002_00FF);
+    apb_write(int'(A_DOM) + 32 * dom + 16, 32'h0005_0000, 4'h3);
+    expect_read(int'(A_DOM) + 32 * dom + 16, 32'h0002_0001);
+    if (dom_cfg[dom].prd_quota !== 8'd1 || dom_cfg[dom].prd_phase !== 3'(dom % 4)) begin
+      fail("DOM_PRD live before the apply");
+    end
+
+    // Enabled: both take effect at the interval boundary
+    apb_write(int'(A_CTRL), 32'h1);
+    apb_write(int'(A_APPLY), 32'h1);
+    wait_cycles(20);
+    if (ctrl.prd_rot_len !== 4'd4 || dom_cfg[dom].prd_quota !== 8'd1) begin
+      fail("periodic registers live before the boundary");
+    end
+    interval_next = 1'b1;
+    wait_cycles(3);
+    if (ctrl.prd_rot_len !== 4'd8 || dom_cfg[dom].prd_quota !== 8'd1 ||
+        dom_cfg[dom].prd_phase !== 3'd2) begin
+      fail($sformatf("after the boundary ROT_LEN %0d QUOTA %0d PHASE %0d", ctrl.prd_rot_len,
+                     dom_cfg[dom].prd_quota, dom_cfg[dom].prd_phase));
+    end
+    apb_write(int'(A_CTRL), 32'h0);
+
+    // QUOTA_OVER is sticky and write-one-to-clear like the other flags
+    flag_pct     = 0;
+    quota_pulses = 1;
+    wait_cycles(3);
+    expect_read(int'(A_STATUS), 32'h0000_0008, 32'hF);
+    apb_write(int'(A_STATUS), 32'h0000_0007);
+    expect_read(int'(A_STATUS), 32'h0000_0008, 32'hF);
+    apb_write(int'(A_STATUS), 32'h0000_0008);
+    expect_read(int'(A_STATUS), 32'h0000_0000, 32'hF);
+    read_all();
+  endtask
+
+  // ===========================================================================
+  // Register header against the register table
+  // ===========================================================================
+  longint unsigned hdr[string];
+
+  function automatic void hdr_expect(string name, longint unsigned value);
+    if (!hdr.exists(name)) begin
+      fail($sformatf("header lacks %s", name));
+    end else if (hdr[name] != value) begin
+      fail($sformatf("header %s = %h, expected %h", name, hdr[name], value));
+    end
+  endfunction
+
+  // Every field of a register: shift at the mask's lowest bit, masks disjoint
+  // and together equal to the writable bits of the table
+  function automatic void hdr_fields(string prefix, logic [31:0] expected, string skip = "");
+    logic [31:0] all_masks;
+    all_masks = '0;
+    foreach (hdr[name]) begin
+      string field;
+      if ((name.len() <= prefix.len()) || (name.substr(0, prefix.len() - 1) != prefix)) continue;
+      if ((name.len() < 5) || (name.substr(name.len() - 5, name.len() - 1) != "_MASK")) continue;
+      if (name == skip) continue;
+      field = name.substr(0, name.len() - 6);
+      if ((all_masks & 32'(hdr[name])) != 0) fail($sformatf("header mask %s overlaps", name));
+      all_masks |= 32'(hdr[name]);
+      if (!hdr.exists({field, "_SHIFT"})) begin
+        fail($sformatf("header lacks %s_SHIFT", field));
+      end else if ((32'(hdr[name]) >> hdr[{field, "_SHIFT"}]) % 2 != 1) begin
+        fail($sformatf("header %s_SHIFT does not match its mask", field));
+      end
+    end
+    if (all_masks != expected) begin
+      fail($sformatf("header fields %s* cover %h, expected %h", prefix, all_masks, expected));
+    end
+  endfunction
+
+  task automatic test_header();
+    string path;
+    string line;
+    string name;
+    string text;
+    int    fd;
+    int    lines;
+    string global_names[12] = '{
+        "CTRL",
+        "APPLY",
+        "MODE",
+        "STATUS",
+        "SCHED",
+        "RDIDLE",
+        "ABO",
+        "REF",
+        "PRD_PERIOD",
+        "PRD_CFG",
+        "PRD_ROT",
+        "ID"
+    };
+    int global_addr[12] = '{'h000, 'h004, 'h008, 'h00C, 'h010, 'h014, 'h018, 'h01C, 'h020, 'h024,
+                            'h028, 'h03C};
+    string dom_names[5] = '{"CTRL", "CAPS", "BUDGET", "STARVE", "PRD"};
+    string timing_names[29] = '{
+        "T_RCD",
+        "T_RP",
+        "T_RAS",
+        "T_RC",
+        "T_CL",
+        "T_CWL",
+        "T_RRD_S",
+        "T_RRD_L",
+        "T_FAW",
+        "T_CCD_S",
+        "T_CCD_L",
+        "T_CCD_L_WR",
+        "T_WR",
+        "T_RTP",
+        "T_RTW",
+        "T_WTR_S",
+        "T_WTR_L",
+        "T_RTRS",
+        "T_RDRD_DR",
+        "T_WRWR_DR",
+        "T_RDWR_DR",
+        "T_WRRD_DR",
+        "T_RFC1",
+        "T_RFCSB",
+        "T_RREFD",
+        "T_RFM",
+        "T_REFI",
+        "T_WRDATA",
+        "T_RDDATA_EN"
+    };
+
+    if (!$value$plusargs("HEADER=%s", path)) path = "sw/hz_ddr5_mc_regs.h";
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    lines = 0;
+    while ($fgets(line, fd) > 0) begin
+      longint unsigned value;
+      if ($sscanf(line, "#define %s %s", name, text) != 2) continue;
+      if ((name.len() == 0) || (text.len() == 0)) continue;
+      if ((text.len() > 2) && (text.substr(0, 1) == "0x")) begin
+        if ($sscanf(text.substr(2, text.len() - 1), "%h", value) != 1) continue;
+      end else if ((text[0] >= "0") && (text[0] <= "9")) begin
+        if ($sscanf(text, "%d", value) != 1) continue;
+      end else begin
+        continue;
+      end
+      hdr[name] = value;
+      lines++;
+    end
+    $fclose(fd);
+    if (lines < 100) fail($sformatf("only %0d numeric defines in %s", lines, path));
+
+    // Global registers
+    foreach (global_names[i]) begin
+      hdr_expect({"HZ_REG_", global_names[i]}, longint'(global_addr[i]));
+      if (reg_mask.exists(global_addr[i])) begin
+        hdr_expect({"HZ_", global_names[i], "_RESET"}, longint'(reg_reset[global_addr[i]]));
+        hdr_fields({"HZ_", global_names[i], "_"}, reg_mask[global_addr[i]]);
+      end
+    end
+    hdr_expect("HZ_APPLY_RESET", 0);
+    hdr_expect("HZ_STATUS_RESET", 0);
+    hdr_expect("HZ_STATUS_W1C_MASK", 'hF);
+    hdr_expect("HZ_STATUS_QUOTA_OVER_MASK", 'h8);
+    hdr_fields("HZ_STATUS_", 32'h0000_0F0F, "HZ_STATUS_W1C_MASK");
+    hdr_fields("HZ_APPLY_", 32'h0000_0001);
+    hdr_expect("HZ_ID_VALUE", 'h485A_0100);
+    hdr_expect("HZ_PRD_ROT_ROT_LEN_MAX", 8);
+
+    // Domain registers
+    hdr_expect("HZ_NUM_DOMAINS", NUM_DOMAINS);
+    hdr_expect("HZ_REG_DOM_BASE", longint'(A_DOM));
+    hdr_expect("HZ_DOM_STRIDE", 32);
+    foreach (dom_names[r]) begin
+      hdr_expect({"HZ_DOM_", dom_names[r], "_OFFSET"}, 4 * r);
+      hdr_fields({"HZ_DOM_", dom_names[r], "_"}, reg_mask[int'(A_DOM)+4*r]);
+      if (r < 4) hdr_expect({"HZ_DOM_", dom_names[r], "_RESET"}, longint'(reg_reset[int'(A_DOM)+4*r]));
+    end
+
+    // Timing registers
+    hdr_expect("HZ_REG_TIMING_BASE", longint'(A_TIMING));
+    hdr_expect("HZ_TIMING_STRIDE", 4);
+    hdr_expect("HZ_NUM_TIMING_REGS", 29);
+    foreach (timing_names[i]) begin
+      hdr_expect({"HZ_TIMING_", timing_names[i]}, i);
+      hdr_expect({"HZ_TIMING_", timing_names[i], "_RESET"}, timing_default[i]);
+    end
+
+    // Counters
+    hdr_expect("HZ_REG_CNT_BASE", longint'(A_CNT));
+    hdr_expect("HZ_CNT_STRIDE", 64);
+    hdr_expect("HZ_CNT_PAIR_STRIDE", 8);
+    hdr_expect("HZ_CNT_HI_OFFSET", 4);
+    hdr_expect("HZ_NUM_DOM_CNT", NUM_KINDS);
+    hdr_expect("HZ_REG_GCNT_BASE", longint'(A_GCNT));
+    hdr_expect("HZ_NUM_GLOBAL_CNT", NUM_GLOBAL);
+  endtask
+
   task automatic test_random();
     logic [31:0] data;
     bit          err;
@@ -1284,6 +1550,8 @@ module tb_hz_csr;
       "first_cycle":  test_first_cycle();
       "reset_mid":    test_reset_mid();
       "random":       test_random();
+      "prd_regs":     test_prd_regs();
+      "header":       test_header();
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(4);

@@ -42,6 +42,13 @@ module tb_hz_prac;
   logic                        evt_episode;
   logic                        evt_prd_rfm;
   logic                        evt_alert_periodic;
+  logic      [      PAIRS-1:0] at_quota;
+  logic                        quota_set_valid;
+  domain_t                     quota_set_domain;
+  bank_idx_t                   quota_set_bank;
+  logic      [  NUM_RANKS-1:0] quota_clear;
+  logic      [NUM_RANKS*NUM_DOMAINS-1:0] off_phase;
+  logic                        evt_quota_over;
 
   initial clk = 1'b0;
   always #(CLK_PERIOD / 2) clk = ~clk;
@@ -73,7 +80,14 @@ module tb_hz_prac;
       .o_evt_rfm_domain     (evt_rfm_domain),
       .o_evt_episode        (evt_episode),
       .o_evt_prd_rfm        (evt_prd_rfm),
-      .o_evt_alert_periodic (evt_alert_periodic)
+      .o_evt_alert_periodic (evt_alert_periodic),
+      .o_at_quota           (at_quota),
+      .o_quota_set_valid    (quota_set_valid),
+      .o_quota_set_domain   (quota_set_domain),
+      .o_quota_set_bank     (quota_set_bank),
+      .o_quota_clear        (quota_clear),
+      .o_off_phase          (off_phase),
+      .o_evt_quota_over     (evt_quota_over)
   );
 
   // ===========================================================================
@@ -193,7 +207,7 @@ module tb_hz_prac;
   // ===========================================================================
   // Stimulus state
   // ===========================================================================
-  int     mode;  // 0 budget, 1 attribution, 2 grid, 3 budget at the boundary
+  int     mode;  // 0 budget, 1 attribution, 2 grid, 3 budget at the boundary, 4 quotas
   longint last_act                                                      [NUM_BANKS];
   int     hammer_dom;
   int     hammer_bank;
@@ -274,6 +288,7 @@ module tb_hz_prac;
   bit           grid_mode [NUM_RANKS];
   logic   [1:0] quiet_exp;
   logic   [1:0] slot_exp;
+  logic   [1:0] bound_exp;
 
   task automatic grid_step();
     longint p;
@@ -282,6 +297,7 @@ module tb_hz_prac;
     q = ctrl.prd_quiet;
     quiet_exp = '0;
     slot_exp = '0;
+    bound_exp = '0;
     if (!ctrl.enable) begin
       grid_left[0] = p - 1;
       grid_left[1] = (p >> 1) - 1;
@@ -292,7 +308,166 @@ module tb_hz_prac;
       if (grid_left[r] == 0) slot_exp[r] = (q == 0) ? ctrl.periodic : grid_mode[r];
       if (grid_left[r] >= 1 && grid_left[r] <= q) quiet_exp[r] = grid_mode[r];
       if (grid_left[r] == 0) grid_mode[r] = 1'b0;
+      bound_exp[r] = (grid_left[r] == 0);
       grid_left[r] = (grid_left[r] == 0) ? p - 1 : grid_left[r] - 1;
+    end
+  endtask
+
+
+  // ===========================================================================
+  // Quota model
+  // ===========================================================================
+  // A rank's period starts in the cycle after its grid count reaches zero and
+  // takes QUOTA, PHASE and ROT_LEN in that cycle. A disabled controller
+  // restarts both ranks in every cycle with period number 0.
+  bit         q_active  [NUM_RANKS];
+  int         q_number  [NUM_RANKS];
+  int         q_quota   [NUM_RANKS] [NUM_DOMAINS];
+  bit         q_off     [NUM_RANKS] [NUM_DOMAINS];
+  int         q_count   [PAIRS];
+  bit         q_hit     [PAIRS];
+  bit         q_vis     [PAIRS];
+  int         q_due_pair[$];
+  longint     q_due_at  [$];
+  logic [1:0] bound_now;
+  bit         over_prev1;
+  bit         over_prev2;
+  int         q_sets;
+  int         q_clears;
+  int         q_overs;
+  int         q_off_seen;
+  int         q_cfg_changes;
+  int         q_banks   [8];
+  int         q_doms    [4];
+
+  function automatic bit over_now();
+    int sum[8];
+    int rot;
+    foreach (sum[p]) sum[p] = 0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (dom_cfg[d].enable) sum[dom_cfg[d].prd_phase] += int'(dom_cfg[d].prd_quota);
+    end
+    if (ctrl.prd_act_cap == 0) return 1'b0;
+    rot = int'(ctrl.prd_rot_len);
+    for (int p = 0; p < rot && p < 8; p++) begin
+      if (sum[p] > int'(ctrl.prd_act_cap)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Checks of the outputs of this cycle, then the model's own boundary
+  task automatic quota_cycle();
+    logic [1:0] restart;
+    logic [1:0] clear_exp;
+    bit         periodic;
+    bit         set_exp;
+    int         set_pair;
+    int         rot;
+
+    periodic = ctrl.periodic;
+    restart  = bound_now | {2{!ctrl.enable}};
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      clear_exp[r] = (restart[r] && periodic) || (q_active[r] && (restart[r] || !periodic));
+    end
+
+    // Set pulses due now, hidden by a clear of their rank
+    set_exp  = 1'b0;
+    set_pair = 0;
+    while (q_due_at.size() > 0 && q_due_at[0] == cyc) begin
+      set_pair        = q_due_pair[0];
+      q_vis[set_pair] = 1'b1;
+      set_exp         = periodic && !clear_exp[(set_pair % NUM_BANKS) / BANKS_PER_RANK];
+      void'(q_due_pair.pop_front());
+      void'(q_due_at.pop_front());
+    end
+
+    // Period state of the cycle before the boundary
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      bit held;
+      held = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) held |= q_vis[pair_of(d, b)];
+      for (int r = 0; r < NUM_RANKS; r++) held |= q_active[r] && q_off[r][d];
+      if (dom_at_budget[d] !== (periodic && held)) begin
+        fail($sformatf("dom_at_budget[%0d] %0b, expected %0b", d, dom_at_budget[d], periodic && held));
+      end
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        bit off_exp;
+        off_exp = q_active[r] && periodic && q_off[r][d];
+        q_off_seen += off_exp;
+        if (off_phase[r*NUM_DOMAINS+d] !== off_exp) begin
+          fail($sformatf("off_phase rank %0d domain %0d %0b, expected %0b", r, d,
+                         off_phase[r*NUM_DOMAINS+d], off_exp));
+        end
+      end
+    end
+    if (quota_clear !== clear_exp) begin
+      fail($sformatf("quota_clear %b, expected %b", quota_clear, clear_exp));
+    end
+    q_clears += $countones(quota_clear);
+
+    // Boundaries and the end of periodic mode
+    rot = (ctrl.prd_rot_len == 0) ? 1 : (ctrl.prd_rot_len > 8) ? 8 : int'(ctrl.prd_rot_len);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (restart[r] || !periodic) begin
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+          for (int i = 0; i < BANKS_PER_RANK; i++) begin
+            int p;
+            p = pair_of(d, r * BANKS_PER_RANK + i);
+            if (restart[r]) q_count[p] = 0;
+            q_hit[p] = 1'b0;
+            q_vis[p] = 1'b0;
+          end
+        end
+        for (int i = q_due_at.size() - 1; i >= 0; i--) begin
+          if ((q_due_pair[i] % NUM_BANKS) / BANKS_PER_RANK == r) begin
+            q_due_at.delete(i);
+            q_due_pair.delete(i);
+          end
+        end
+      end
+      if (restart[r]) begin
+        q_active[r] = periodic;
+        q_number[r] = ctrl.enable ? q_number[r] + 1 : 0;
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+          q_quota[r][d] = int'(dom_cfg[d].prd_quota);
+          q_off[r][d]   = int'(dom_cfg[d].prd_phase) != (q_number[r] % rot);
+        end
+      end
+      if (!periodic) q_active[r] = 1'b0;
+    end
+
+    if (quota_set_valid !== set_exp) begin
+      fail($sformatf("quota_set_valid %0b, expected %0b", quota_set_valid, set_exp));
+    end else if (set_exp && (int'({quota_set_domain, quota_set_bank}) != set_pair)) begin
+      fail($sformatf("quota set for pair %0d, expected %0d", {quota_set_domain, quota_set_bank},
+                     set_pair));
+    end
+    q_sets += set_exp;
+    for (int p = 0; p < PAIRS; p++) begin
+      if (at_quota[p] !== (periodic && q_vis[p])) begin
+        fail($sformatf("at_quota[%0d] %0b, expected %0b", p, at_quota[p], periodic && q_vis[p]));
+        break;
+      end
+    end
+
+    // Flag from the setting of two cycles before
+    if (evt_quota_over !== over_prev2) begin
+      fail($sformatf("quota_over %0b, expected %0b", evt_quota_over, over_prev2));
+    end
+    q_overs += evt_quota_over;
+  endtask
+
+  // Counted two cycles after the bus, compared against the rank's quota
+  task automatic see_quota(int d, int b);
+    int p;
+    int r;
+    p = pair_of(d, b);
+    r = b / BANKS_PER_RANK;
+    if (q_count[p] < 255) q_count[p]++;
+    if (q_active[r] && ctrl.periodic && q_count[p] >= q_quota[r][d] && !q_hit[p]) begin
+      q_hit[p] = 1'b1;
+      q_due_pair.push_back(p);
+      q_due_at.push_back(cyc + 2);
     end
   endtask
 
@@ -312,6 +487,10 @@ module tb_hz_prac;
       issued_t next1;
 
       // Outputs of this cycle
+      if (mode == 4) begin
+        bound_now = bound_exp;
+        quota_cycle();
+      end
       if (throttle_set_valid) begin
         int p;
         p = int'({throttle_set_domain, throttle_set_bank});
@@ -416,6 +595,7 @@ module tb_hz_prac;
       end
       while (bud_hist_t.size() > 0 && bud_hist_t[0] <= cyc - 2) begin
         see_budget(bud_hist_d[0], bud_hist_b[0]);
+        if (mode == 4) see_quota(bud_hist_d[0], bud_hist_b[0]);
         void'(bud_hist_d.pop_front());
         void'(bud_hist_b.pop_front());
         void'(bud_hist_t.pop_front());
@@ -473,6 +653,18 @@ module tb_hz_prac;
               end
             end
           end
+          4: begin
+            if ($urandom_range(0, 1) == 0) begin
+              int b;
+              int d;
+              b = q_banks[$urandom_range(0, 7)];
+              d = q_doms[$urandom_range(0, 3)];
+              if (bank_free(b)) begin
+                next1 = act_on(d, b);
+                last_act[b] = cyc + 1;
+              end
+            end
+          end
           3: begin
             // The planned pair first, other domains on other banks around it
             if (plan_t.size() > 0 && plan_t[0] == cyc + 1) begin
@@ -524,6 +716,8 @@ module tb_hz_prac;
 
       issued1 <= next1;
       grid_step();
+      over_prev2 = over_prev1;
+      over_prev1 = over_now();
       if (enable_cycle < 0 && ctrl.enable) enable_cycle = cyc;
       cyc <= cyc + 1;
     end
@@ -592,6 +786,28 @@ module tb_hz_prac;
     end
     quiet_exp = '0;
     slot_exp  = '0;
+    bound_exp = '0;
+    bound_now = '0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      q_active[r] = 1'b0;
+      q_number[r] = 0;
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        q_quota[r][d] = 1;
+        q_off[r][d]   = 1'b0;
+      end
+    end
+    for (int p = 0; p < PAIRS; p++) begin
+      q_count[p] = 0;
+      q_hit[p]   = 1'b0;
+      q_vis[p]   = 1'b0;
+    end
+    over_prev1    = 1'b0;
+    over_prev2    = 1'b0;
+    q_sets        = 0;
+    q_clears      = 0;
+    q_overs       = 0;
+    q_off_seen    = 0;
+    q_cfg_changes = 0;
 
     case (test_name)
       "t_budget_word": begin
@@ -609,6 +825,22 @@ module tb_hz_prac;
         edge_dom     = $urandom_range(0, NUM_DOMAINS - 1);
         dom_cfg[edge_dom].budget = 8'd2;
         plan_edge(next_interval);
+      end
+      "t_quota": begin
+        mode             = 4;
+        ctrl.periodic    = 1'b1;
+        ctrl.prd_period  = 16'($urandom_range(150, 260));
+        ctrl.prd_rot_len = 4'($urandom_range(1, 4));
+        ctrl.prd_act_cap = 8'd6;
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+          dom_cfg[d].budget    = 8'd0;
+          dom_cfg[d].prd_quota = 8'($urandom_range(1, 3));
+          dom_cfg[d].prd_phase = 3'($urandom_range(0, 3));
+        end
+        for (int i = 0; i < 8; i++) q_banks[i] = $urandom_range(0, NUM_BANKS - 1);
+        q_banks[0] = $urandom_range(0, BANKS_PER_RANK - 1);
+        q_banks[1] = $urandom_range(BANKS_PER_RANK, NUM_BANKS - 1);
+        for (int i = 0; i < 4; i++) q_doms[i] = $urandom_range(0, NUM_DOMAINS - 1);
       end
       "t_attr": begin
         mode = 1;
@@ -635,6 +867,31 @@ module tb_hz_prac;
     @(negedge clk);
     ctrl.enable = 1'b1;
 
+    if (mode == 4) begin
+      // Live quota, phase, rotation and cap changes in mid-traffic, mode
+      // changes and one disable, all at random cycles
+      while (cyc < 19000) begin
+        repeat ($urandom_range(300, 900)) @(posedge clk);
+        @(negedge clk);
+        q_cfg_changes++;
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+          if ($urandom_range(0, 2) == 0) begin
+            dom_cfg[d].prd_quota = 8'($urandom_range(1, 4));
+            dom_cfg[d].prd_phase = 3'($urandom_range(0, 7));
+          end
+          dom_cfg[d].enable = ($urandom_range(0, 7) != 0);
+        end
+        if ($urandom_range(0, 1) == 0) ctrl.prd_rot_len = 4'($urandom_range(1, 8));
+        ctrl.prd_act_cap = 8'($urandom_range(0, 12));
+        if (q_cfg_changes % 4 == 0) ctrl.periodic = !ctrl.periodic;
+        if (q_cfg_changes == 9) begin
+          ctrl.enable = 1'b0;
+          repeat ($urandom_range(1, 40)) @(negedge clk);
+          ctrl.enable = 1'b1;
+        end
+      end
+    end
+
     if (mode == 2) begin
       // The mode changes only at interval boundaries; the grid must not move
       repeat (6) begin
@@ -654,6 +911,12 @@ module tb_hz_prac;
     if (mode == 0) begin
       if (throttle_due.size() != 0) fail($sformatf("%0d throttles missing", throttle_due.size()));
       if (throttle_seen < 50) fail($sformatf("only %0d throttles", throttle_seen));
+    end
+    if (mode == 4) begin
+      $display("INFO t_quota: sets %0d clears %0d over %0d off-phase %0d changes %0d", q_sets,
+               q_clears, q_overs, q_off_seen, q_cfg_changes);
+      if (q_sets < 50 || q_clears < 100 || q_overs == 0 || q_off_seen == 0 || q_cfg_changes < 15)
+        fail("quota test did not reach its cases");
     end
     if (mode == 3) begin
       if (throttle_due.size() != 0) fail($sformatf("%0d throttles missing", throttle_due.size()));

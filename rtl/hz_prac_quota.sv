@@ -1,0 +1,281 @@
+// =============================================================================
+// hz_prac_quota.sv : periodic per-domain quotas and rotation phases
+// =============================================================================
+
+module hz_prac_quota
+  import hz_pkg::*;
+  import hz_refresh_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Live configuration
+    input logic                   i_enable,
+    input logic                   i_periodic,
+    input logic [  PRD_ROT_W-1:0] i_rot_len,
+    input logic [    QUOTA_W-1:0] i_quota       [NUM_DOMAINS],
+    input logic [PRD_PHASE_W-1:0] i_phase       [NUM_DOMAINS],
+    input logic [  NUM_RANKS-1:0] i_period_start,
+
+    // Activation on the issued bus
+    input logic      i_act_valid,
+    input domain_t   i_act_domain,
+    input bank_idx_t i_act_bank,
+
+    output logic      [NUM_DOMAINS*NUM_BANKS-1:0] o_at_quota,
+    output logic                                  o_quota_set_valid,
+    output domain_t                               o_quota_set_domain,
+    output bank_idx_t                             o_quota_set_bank,
+    output logic      [            NUM_RANKS-1:0] o_quota_clear,
+    output logic      [NUM_RANKS*NUM_DOMAINS-1:0] o_off_phase,
+    output logic      [          NUM_DOMAINS-1:0] o_dom_throttle
+);
+
+  localparam int PAIRS = NUM_DOMAINS * NUM_BANKS;
+  localparam int ROT_MAX = 8;
+  localparam int ROT_IDX_W = $clog2(ROT_MAX);
+
+  // ===========================================================================
+  // Period restarts
+  // ===========================================================================
+  // While the controller is disabled every cycle restarts both ranks, so the
+  // first period after enable starts clean with period number 0.
+  logic [NUM_RANKS-1:0] restart;
+
+  assign restart = i_period_start | {NUM_RANKS{!i_enable}};
+
+  // ===========================================================================
+  // Counts for the current period of each rank
+  // ===========================================================================
+  logic                    write_valid;
+  domain_t                 write_domain;
+  bank_idx_t               write_bank;
+  logic      [COUNT_W-1:0] write_count;
+
+  hz_prac_count u_count (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_act_valid (i_act_valid),
+      .i_act_domain(i_act_domain),
+      .i_act_bank  (i_act_bank),
+      .i_clear_all (1'b0),
+      .i_clear_rank(restart),
+      .o_upd_valid (write_valid),
+      .o_upd_domain(write_domain),
+      .o_upd_bank  (write_bank),
+      .o_upd_count (write_count)
+  );
+
+  // Compared one cycle after the write, against the quota the rank took at
+  // the start of the period of that write
+  logic                    upd_valid_r;
+  domain_t                 upd_domain_r;
+  bank_idx_t               upd_bank_r;
+  logic      [COUNT_W-1:0] upd_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upd_valid_r <= 1'b0;
+    end else begin
+      upd_valid_r <= write_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (write_valid) begin
+      upd_domain_r <= write_domain;
+      upd_bank_r   <= write_bank;
+      upd_count_r  <= write_count;
+    end
+  end
+
+  // ===========================================================================
+  // Per-rank period state
+  // ===========================================================================
+  // Period number modulo every rotation length from 1 to 8, so that a change
+  // of ROT_LEN still gives the period number since enable modulo the new length
+  logic [  NUM_RANKS-1:0] active_r;
+  logic [  NUM_RANKS-1:0] active_nxt;
+  logic [  NUM_RANKS-1:0] on;
+  logic [    QUOTA_W-1:0] quota_r       [NUM_RANKS] [NUM_DOMAINS];
+  logic [  ROT_IDX_W-1:0] period_mod_r  [NUM_RANKS] [    ROT_MAX];
+  logic [  ROT_IDX_W-1:0] period_mod_nxt[NUM_RANKS] [    ROT_MAX];
+  logic [  ROT_IDX_W-1:0] rot_index;
+  logic [NUM_DOMAINS-1:0] off_phase_r   [NUM_RANKS];
+  logic [NUM_DOMAINS-1:0] off_phase_nxt [NUM_RANKS];
+
+  assign rot_index = (i_rot_len == '0) ? '0 :
+                     (i_rot_len > PRD_ROT_W'(unsigned'(ROT_MAX))) ? ROT_IDX_W'(ROT_MAX - 1) :
+                     ROT_IDX_W'(i_rot_len - 1'b1);
+
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
+    logic [ROT_IDX_W-1:0] period_phase;
+
+    // Period numbers
+    for (genvar l = 0; l < ROT_MAX; l++) begin : g_mod
+      always_comb begin
+        period_mod_nxt[r][l] = period_mod_r[r][l];
+        if (!i_enable) begin
+          period_mod_nxt[r][l] = '0;
+        end else if (i_period_start[r]) begin
+          period_mod_nxt[r][l] = (period_mod_r[r][l] == ROT_IDX_W'(unsigned'(l))) ? '0 :
+                                 period_mod_r[r][l] + 1'b1;
+        end
+      end
+    end
+
+    assign period_phase = period_mod_nxt[r][rot_index];
+
+    always_comb begin
+      active_nxt[r]    = active_r[r] && i_periodic;
+      off_phase_nxt[r] = off_phase_r[r];
+      if (restart[r]) begin
+        active_nxt[r] = i_periodic;
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+          off_phase_nxt[r][d] = (i_phase[d] != period_phase);
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        active_r[r]    <= 1'b0;
+        off_phase_r[r] <= '0;
+        for (int l = 0; l < ROT_MAX; l++) begin
+          period_mod_r[r][l] <= '0;
+        end
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+          quota_r[r][d] <= QUOTA_W'(1);
+        end
+      end else begin
+        active_r[r]    <= active_nxt[r];
+        off_phase_r[r] <= off_phase_nxt[r];
+        for (int l = 0; l < ROT_MAX; l++) begin
+          period_mod_r[r][l] <= period_mod_nxt[r][l];
+        end
+        if (restart[r]) begin
+          for (int d = 0; d < NUM_DOMAINS; d++) begin
+            quota_r[r][d] <= i_quota[d];
+          end
+        end
+      end
+    end
+
+    assign on[r] = active_r[r] && i_periodic;
+  end
+
+  // ===========================================================================
+  // At-quota vector
+  // ===========================================================================
+  logic      [        PAIRS-1:0] at_quota_r;
+  logic      [        PAIRS-1:0] at_quota_nxt;
+  logic      [  NUM_DOMAINS-1:0] dom_throttle_r;
+  logic      [$clog2(PAIRS)-1:0] upd_pair;
+  logic      [       RANK_W-1:0] upd_rank;
+  logic                          reach;
+  logic                          set_valid_r;
+  domain_t                       set_domain_r;
+  bank_idx_t                     set_bank_r;
+
+  assign upd_pair = {upd_domain_r, upd_bank_r};
+  assign upd_rank = upd_bank_r[BANK_W-1];
+  assign reach    = upd_valid_r && on[upd_rank] && !restart[upd_rank] &&
+                    (upd_count_r >= quota_r[upd_rank][upd_domain_r]) && !at_quota_r[upd_pair];
+
+  always_comb begin
+    at_quota_nxt = at_quota_r;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (restart[r] || !i_periodic) begin
+          at_quota_nxt[d*NUM_BANKS+r*BANKS_PER_RANK+:BANKS_PER_RANK] = '0;
+        end
+      end
+    end
+    if (reach) begin
+      at_quota_nxt[upd_pair] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      at_quota_r     <= '0;
+      dom_throttle_r <= '0;
+      set_valid_r    <= 1'b0;
+      set_domain_r   <= '0;
+      set_bank_r     <= '0;
+    end else begin
+      at_quota_r <= at_quota_nxt;
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        dom_throttle_r[d] <= (|at_quota_nxt[d*NUM_BANKS+:NUM_BANKS]) ||
+                             (active_nxt[0] && off_phase_nxt[0][d]) ||
+                             (active_nxt[1] && off_phase_nxt[1][d]);
+      end
+      set_valid_r  <= reach;
+      set_domain_r <= upd_domain_r;
+      set_bank_r   <= upd_bank_r;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  // The first cycle of demand mode already shows no quota state, and carries
+  // the clear of every rank whose period was under quota rules. A rank's
+  // clear also hides its pairs and its late set pulse in the same cycle.
+  logic [PAIRS-1:0] at_quota_shown;
+
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_out
+    assign o_off_phase[r*NUM_DOMAINS+:NUM_DOMAINS] = on[r] ? off_phase_r[r] : '0;
+    assign o_quota_clear[r] = (restart[r] && i_periodic) ||
+                              (active_r[r] && (restart[r] || !i_periodic));
+    for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_pair
+      assign at_quota_shown[d*NUM_BANKS+r*BANKS_PER_RANK+:BANKS_PER_RANK] =
+          (i_periodic && !o_quota_clear[r]) ?
+          at_quota_r[d*NUM_BANKS+r*BANKS_PER_RANK+:BANKS_PER_RANK] : '0;
+    end
+  end
+
+  assign o_at_quota         = at_quota_shown;
+  assign o_quota_set_valid  = set_valid_r && i_periodic && !o_quota_clear[set_bank_r[BANK_W-1]];
+  assign o_quota_set_domain = set_domain_r;
+  assign o_quota_set_bank   = set_bank_r;
+  assign o_dom_throttle     = i_periodic ? dom_throttle_r : '0;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_set_marks_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_quota_set_valid |-> o_at_quota[{
+    o_quota_set_domain, o_quota_set_bank
+  }]);
+  a_demand_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                    !i_periodic |-> (o_at_quota == '0) && (o_off_phase == '0) &&
+                                    !o_quota_set_valid && (o_dom_throttle == '0));
+  logic [PAIRS-1:0] rank_pairs[NUM_RANKS];
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      rank_pairs[r] = '0;
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        rank_pairs[r][d*NUM_BANKS+r*BANKS_PER_RANK+:BANKS_PER_RANK] = '1;
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_check
+    a_clear_at_restart :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                      restart[r] |=> ((at_quota_r & rank_pairs[r]) == '0));
+    a_hidden_on_clear :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                      o_quota_clear[r] |-> ((o_at_quota & rank_pairs[r]) == '0));
+  end
+  a_no_set_on_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_quota_set_valid |-> !o_quota_clear[
+      o_quota_set_bank[BANK_W-1]
+  ]);
+`endif
+
+endmodule
