@@ -133,9 +133,7 @@ module hz_prac
   // ===========================================================================
   // Activation budgets
   // ===========================================================================
-  logic [   BUDGET_W-1:0] budget             [NUM_DOMAINS];
-  logic [NUM_DOMAINS-1:0] dom_at_budget;
-  logic [NUM_DOMAINS-1:0] dom_quota_throttle;
+  logic [BUDGET_W-1:0] budget[NUM_DOMAINS];
 
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_budget
     assign budget[d] = i_dom_cfg[d].budget;
@@ -153,12 +151,8 @@ module hz_prac
       .o_throttle_set_valid (o_throttle_set_valid),
       .o_throttle_set_domain(o_throttle_set_domain),
       .o_throttle_set_bank  (o_throttle_set_bank),
-      .o_dom_at_budget      (dom_at_budget)
+      .o_dom_at_budget      (o_dom_at_budget)
   );
-
-  // In periodic mode a domain held by its quota or its phase also counts as
-  // at budget, so the front end takes no long burst from it
-  assign o_dom_at_budget = dom_at_budget | dom_quota_throttle;
 
   // ===========================================================================
   // Periodic quotas
@@ -191,8 +185,7 @@ module hz_prac
       .o_quota_set_domain(o_quota_set_domain),
       .o_quota_set_bank  (o_quota_set_bank),
       .o_quota_clear     (o_quota_clear),
-      .o_off_phase       (o_off_phase),
-      .o_dom_throttle    (dom_quota_throttle)
+      .o_off_phase       (o_off_phase)
   );
 
   hz_prac_quota_check u_quota_check (

@@ -27,8 +27,7 @@ module hz_prac_quota
     output domain_t                               o_quota_set_domain,
     output bank_idx_t                             o_quota_set_bank,
     output logic      [            NUM_RANKS-1:0] o_quota_clear,
-    output logic      [NUM_RANKS*NUM_DOMAINS-1:0] o_off_phase,
-    output logic      [          NUM_DOMAINS-1:0] o_dom_throttle
+    output logic      [NUM_RANKS*NUM_DOMAINS-1:0] o_off_phase
 );
 
   localparam int PAIRS = NUM_DOMAINS * NUM_BANKS;
@@ -169,7 +168,6 @@ module hz_prac_quota
   // ===========================================================================
   logic      [        PAIRS-1:0] at_quota_r;
   logic      [        PAIRS-1:0] at_quota_nxt;
-  logic      [  NUM_DOMAINS-1:0] dom_throttle_r;
   logic      [$clog2(PAIRS)-1:0] upd_pair;
   logic      [       RANK_W-1:0] upd_rank;
   logic                          reach;
@@ -198,18 +196,12 @@ module hz_prac_quota
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      at_quota_r     <= '0;
-      dom_throttle_r <= '0;
-      set_valid_r    <= 1'b0;
-      set_domain_r   <= '0;
-      set_bank_r     <= '0;
+      at_quota_r   <= '0;
+      set_valid_r  <= 1'b0;
+      set_domain_r <= '0;
+      set_bank_r   <= '0;
     end else begin
-      at_quota_r <= at_quota_nxt;
-      for (int d = 0; d < NUM_DOMAINS; d++) begin
-        dom_throttle_r[d] <= (|at_quota_nxt[d*NUM_BANKS+:NUM_BANKS]) ||
-                             (active_nxt[0] && off_phase_nxt[0][d]) ||
-                             (active_nxt[1] && off_phase_nxt[1][d]);
-      end
+      at_quota_r   <= at_quota_nxt;
       set_valid_r  <= reach;
       set_domain_r <= upd_domain_r;
       set_bank_r   <= upd_bank_r;
@@ -239,7 +231,6 @@ module hz_prac_quota
   assign o_quota_set_valid  = set_valid_r && i_periodic && !o_quota_clear[set_bank_r[BANK_W-1]];
   assign o_quota_set_domain = set_domain_r;
   assign o_quota_set_bank   = set_bank_r;
-  assign o_dom_throttle     = i_periodic ? dom_throttle_r : '0;
 
   // ===========================================================================
   // Assertions
@@ -252,7 +243,7 @@ module hz_prac_quota
   a_demand_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                     !i_periodic |-> (o_at_quota == '0) && (o_off_phase == '0) &&
-                                    !o_quota_set_valid && (o_dom_throttle == '0));
+                                    !o_quota_set_valid);
   logic [PAIRS-1:0] rank_pairs[NUM_RANKS];
 
   always_comb begin

@@ -381,15 +381,10 @@ module tb_hz_prac;
       void'(q_due_at.pop_front());
     end
 
-    // Period state of the cycle before the boundary
+    // Period state of the cycle before the boundary. Quotas and phases never
+    // show in the domain's at-budget status, and no budget is set here.
+    if (dom_at_budget !== '0) fail($sformatf("dom_at_budget %h", dom_at_budget));
     for (int d = 0; d < NUM_DOMAINS; d++) begin
-      bit held;
-      held = 1'b0;
-      for (int b = 0; b < NUM_BANKS; b++) held |= q_vis[pair_of(d, b)];
-      for (int r = 0; r < NUM_RANKS; r++) held |= q_active[r] && q_off[r][d];
-      if (dom_at_budget[d] !== (periodic && held)) begin
-        fail($sformatf("dom_at_budget[%0d] %0b, expected %0b", d, dom_at_budget[d], periodic && held));
-      end
       for (int r = 0; r < NUM_RANKS; r++) begin
         bit off_exp;
         off_exp = q_active[r] && periodic && q_off[r][d];
