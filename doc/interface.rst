@@ -156,7 +156,8 @@ Port                       Dir    Width  Description
 ``o_rd_domain_full``       out    16     The domain has two or fewer free AR slots
 ``o_wr_domain_full``       out    16     The domain's free write allowance is below
                                          ``WR_FULL_MARGIN``, or one of its (domain, bank)
-                                         pairs is at its activation budget
+                                         pairs is at its activation budget (periodic quotas
+                                         and phases do not set it)
 =========================  =====  =====  ======================================================
 
 Both status vectors are registered. An upstream regulator that withholds the requests of a domain
@@ -228,7 +229,8 @@ An AW is accepted only when its whole burst can be reserved, which is when both 
 write allowance (``WR_CAP`` minus its queued and reserved write entries) and the write queue's free
 entries cover the burst. WREADY then waits only for the AW. A burst longer than the domain's write
 cap, or longer than the 32 entries of the write queue, is accepted only when the domain has no
-queued or reserved writes and none of its (domain, bank) pairs is at budget. It streams through the
+queued or reserved writes and none of its (domain, bank) pairs is at budget (a pair at its periodic
+quota does not count, see 6.7). It streams through the
 write queue, WREADY following the free entries, and is exempt from activation throttling until its
 last W beat is accepted. While it streams no other AW is accepted unless it is an error burst,
 because a burst reserved behind the stream could otherwise take every entry that the stream needs.
@@ -388,7 +390,7 @@ Offset   Name          Type    Reset       Fields
 0x004    APPLY         W1S     0x0         [0] APPLY, reads 1 until the apply point
 0x008    MODE          SH      0x0         [0] PERIODIC
 0x00C    STATUS        mixed   0x0         [0] ALERT_PERIODIC (W1C), [1] PRD_LATE (W1C),
-                                           [2] RD_UNEXPECTED (W1C), [3] QUOTA_OVER (W1C),
+                                           [2] RD_UNEXPECTED (W1C), [3] QUOTA_OVER (W1C, 6.7),
                                            [8] EPISODE (RO),
                                            [9] WRITE_MODE (RO), [10] PERIODIC_LIVE (RO),
                                            [11] APPLY_PENDING (RO)
@@ -402,7 +404,8 @@ Offset   Name          Type    Reset       Fields
 0x020    PRD_PERIOD    CFG     0x2AA       [15:0] periodic RFM period in cycles (682)
 0x024    PRD_CFG       CFG     0x0520      [7:0] QUIET (32), [15:8] ACT_CAP (5)
 0x028    PRD_ROT       SH      0x4         [3:0] ROT_LEN, periodic rotation length in RFM
-                                           periods, 1 to 8 (0 is stored as 1, above 8 as 8)
+                                           periods, 1 to 8 (0 is stored as 1, above 8 as 8),
+                                           see 6.7
 0x03C    ID            RO      0x485A0100  Block identifier and version
 =======  ============  ======  ==========  ===============================================
 
@@ -472,8 +475,11 @@ Offset   Name          Type    Reset       Fields
 +0x0C    DOM_STARVE    SH      0x400       [15:0] starvation threshold in cycles
 +0x10    DOM_PRD       SH      see text    [7:0] QUOTA (1), periodic ACTs per bank per RFM
                                            period, 0 is stored as 1, [18:16] PHASE
-                                           (d modulo 4)
+                                           (d modulo 4), see 6.7
 =======  ============  ======  ==========  ===============================================
+
+The reset value of DOM_PRD is 0x1 + 0x10000 x (d modulo 4), so domains 0, 4, 8 and 12 share
+phase 0 with a quota of 1, and so on.
 
 6.5 Counters
 ------------
@@ -507,6 +513,46 @@ refresh-interval boundary, which is counted every ``T_REFI`` cycles from the cyc
 next cycle. A boundary in the cycle of the APPLY write does not count, and SH writes made while an
 apply is pending are copied with it. ``APPLY`` reads as 1 until the copy. A sticky status bit whose
 event comes in the cycle of its clear stays set.
+
+6.7 Activation budgets and periodic quotas
+------------------------------------------
+
+An ACT is charged to the domain in its trace field. An ACT on the command slots in cycle t counts in
+the refresh interval, or in the RFM period of its rank, that holds cycle t + 2. Counts are kept per
+(domain, bank) pair and are exact, including ACTs in the last two cycles before a boundary, which
+count in the new interval or period.
+
+A pair whose count in the current interval reaches the domain's ``DOM_BUDGET`` (when it is not 0)
+issues no further ACT until the next interval boundary. A change of ``DOM_BUDGET`` takes effect at
+the interval boundary where the apply happens (6.6), and an ACT that counts in the new interval is
+compared with the new budget.
+
+In periodic mode each rank has its own RFM periods on the grid counted from ENABLE (e is the first
+cycle with ENABLE set, the cycle after the access phase of the CTRL write, and P is
+``PRD_PERIOD``). The periods of rank 0 start in cycles e + k x P
+(k = 1, 2, ...) and those of rank 1 in cycles e + floor(P / 2) + k x P (k = 0, 1, ...). A period
+starts three cycles before the bus cycle of the rank's scheduled RFMab, and no traffic, late
+command or mode change moves it. The period from e to the first start is period 0 of the rank, and
+each start adds one. At each start the rank takes the live ``QUOTA`` and ``PHASE`` of every domain
+and the live ``ROT_LEN`` L, and its phase number for the new period is the period number modulo L.
+A domain may activate a bank of the rank only while the phase number equals its ``PHASE``, so a
+domain whose ``PHASE`` is L or more never activates in periodic mode. A pair whose count in the
+current period reaches the domain's ``QUOTA`` issues no further ACT to that bank until the rank's
+next period starts. The quota that a domain sees therefore depends only on its own ACTs and on the
+grid.
+
+A change of ``QUOTA``, ``PHASE`` or ``ROT_LEN`` takes effect for each rank at its first period start
+after the apply. When periodic mode takes effect, quota rules start for each rank at its first
+period start after the apply point. When demand mode takes effect they end at once. The total cap
+``ACT_CAP`` per bank and period stays in force in periodic mode as the DRAM safety bound, and bank
+and bus timing still couple the domains. Pairs at their quota and domains out of phase do not set
+``o_wr_domain_full``.
+
+``STATUS.QUOTA_OVER`` is set when ``ACT_CAP`` is not 0 and, for some phase p below the live
+``ROT_LEN``, the live ``QUOTA`` values of the enabled domains whose ``PHASE`` is p sum to more
+than ``ACT_CAP``. The check runs in every cycle on the live values. The bit is set four cycles
+after the copy to the live set (6.6), or four cycles after the ``PRD_CFG`` write, that makes the
+setting exceed the cap, and it is set again in every cycle while the setting stays over the cap.
 
 7 Reset
 =======

@@ -9,7 +9,8 @@ Maintenance is split between two units. ``hz_refresh`` owns the refresh-interval
 grid, the refresh policy, the periodic activation cap and one maintenance
 sequencer per rank (``hz_refresh_seq``, instantiated twice). ``hz_prac``
 synchronizes ALERT_n, runs the ALERT back-off (ABO) episodes, keeps the
-attribution and the activation budgets, and generates the periodic RFM grid.
+attribution, the activation budgets and the periodic quotas, and generates the
+periodic RFM grid.
 Every maintenance command goes through slot 1 at ROW_PHASE.
 
 A sequencer serves one job at a time: the post-reset precharge, a demand RFM
@@ -246,8 +247,8 @@ its bit in ``o_at_budget`` is set and ``o_throttle_set_*`` names the pair for
 one cycle, four cycles after the ACT was on the bus. The count is compared with
 the budget in force in the cycle after the write, so an ACT that counts in a
 new interval meets the budget applied at its boundary. ``o_dom_at_budget[d]``
-is set in the same cycle for any pair of domain d at budget (see section 6.4
-for periodic mode). All are cleared at the next boundary, and a pair that
+is set in the same cycle for any pair of domain d at budget. Periodic quotas
+and phases never set it (section 6.3). All are cleared at the next boundary, and a pair that
 reached its budget with a write in the cycle before a boundary is not
 throttled in the new interval.
 
@@ -324,7 +325,82 @@ ALERT threshold   Largest cap K     K x H(N)
 128               10                116.7
 ================  ================  ================================
 
-6.3 ALERT and mode changes
+6.3 Quotas and rotation
+-----------------------
+
+The cap is divided into per-domain quotas that are never lent. Each rank has
+its own RFM periods on the grid. ``hz_prac_periodic`` pulses
+``o_period_start[r]`` in every slot cycle of rank r, in either mode: cycle
+e + k x P for rank 0 (k = 1, 2, ...) and e + floor(P / 2) + k x P for rank 1
+(k = 0, 1, ...). This is the cycle in which ``o_prd_slot[r]`` pulses when the
+slot is armed, three cycles before the scheduled RFMab is on the bus. While
+ENABLE is 0 every cycle restarts both ranks.
+
+``hz_prac_quota`` counts the ACTs of every (domain, bank) pair in a second
+128 x 64 ``hz_ram_1r1w`` with the organisation and pipeline of the budget
+counts (section 4.2). The valid bits of a rank's pairs are cleared at each
+start of its period, so an ACT on the bus in cycle t counts in the period that
+holds cycle t + 2. At each start the rank also takes, for the new period:
+
+* the live QUOTA of every domain,
+* the active flag, set when periodic mode is live,
+* the period number, which is the number of starts since enable (the period
+  that begins at enable is period 0), modulo the live ROT_LEN.
+
+A domain is off phase in the rank when its PHASE differs from that number.
+The unit keeps the period number modulo every length from 1 to 8, one 3-bit
+counter each, so a new ROT_LEN gives the period number since enable modulo the
+new length with no divider. The count of a pair is compared with the rank's
+quota one cycle after its write, and a pair that reaches it is marked at quota
+until the next start of its rank. The quota test and the counts run in both
+modes, so the quota a domain sees depends only on its own ACTs and the grid.
+
+The outputs to the queue are given below for a start of rank r in cycle B and an
+ACT in cycle t.
+
+=========================  ==============================================================
+Output                     Behaviour
+=========================  ==============================================================
+``o_quota_clear[r]``       Pulses in cycle B when periodic mode is live or the ending
+                           period was active, in every cycle while ENABLE is 0 in
+                           periodic mode, and in the first cycle of demand mode for an
+                           active rank
+``o_at_quota``             Bit {domain, bank} set from cycle t + 4 for the ACT that
+                           reaches the quota. The bits of rank r read as zero in every
+                           cycle with ``o_quota_clear[r]``
+``o_quota_set_*``          Names the pair in cycle t + 4 for one cycle. It is suppressed
+                           in a cycle with ``o_quota_clear`` of its rank, when the clear
+                           wins
+``o_off_phase``            Bit r x 16 + d, level, holds the state of the period from
+                           cycle B + 1 on
+``o_evt_quota_over``       See below
+=========================  ==============================================================
+
+All of them are zero in demand mode, apart from the clear pulse in its first
+cycle. Quota rules start for a rank at its first start after periodic mode
+takes effect, because the counts of the period already in progress were not
+taken under quota rules, and end at once when demand mode takes effect. In the
+periodic grid no ACT reaches a rank between its quiet window and the end of
+tRFM after the slot, so the two-cycle offset of the counts never splits a
+burst of ACTs between two periods.
+
+``o_dom_at_budget`` carries budget state only. At the reset quota of 1 a
+domain reaches its quota in some bank with its first ACT of each period, and
+with a rotation length above 1 it is off phase in one rank for most of the
+time. Counting either would hold ``o_wr_domain_full`` for most of every period
+and stop the domain's writes to open rows and to banks below quota. The front
+end therefore treats a domain at quota like any other domain when it decides
+on a long write burst, and the queue decides whether the burst's exemption
+covers quota and phase throttling.
+
+``hz_prac_quota_check`` sums, for each phase p below the live ROT_LEN, the live
+QUOTA of the enabled domains whose PHASE is p, four domains per partial sum in
+the first stage and the totals and the compare against ACT_CAP in the second.
+``o_evt_quota_over`` is high in every cycle whose live setting of two cycles
+before has a phase over a nonzero ACT_CAP, so STATUS QUOTA_OVER is set four
+cycles after an apply or a PRD_CFG write that leads to such a setting.
+
+6.4 ALERT and mode changes
 --------------------------
 
 An ALERT in periodic mode starts an episode that pulses
@@ -357,6 +433,9 @@ Field                   Register            Use
 ``prd_period``          PRD_PERIOD[15:0]    RFM period P in cycles, at least 4
 ``prd_quiet``           PRD_CFG[7:0]        Quiet window, at least 24
 ``prd_act_cap``         PRD_CFG[15:8]       Activation cap K per bank
+``prd_rot_len``         PRD_ROT[3:0]        Rotation length in periods, 1 to 8
+``prd_quota``           DOM_PRD[7:0]        Quota per bank and period, at least 1
+``prd_phase``           DOM_PRD[18:16]      Rotation phase of the domain
 ======================  ==================  ===========================================
 
 8 Verification
@@ -395,6 +474,10 @@ t_budget_edge              ACTs of one pair from three cycles before to one afte
                            boundary, with a budget of 2, throttle cycles exact
 t_attr(_periodic)          ALERT and stall attribution with one hammering domain
 t_grid                     RFM grid, quiet window and mode latch across mode changes
+t_quota                    Random ACTs of four domains on eight banks with quota, phase,
+                           rotation length, cap and enable changes in mid-traffic, mode
+                           changes and one disable; every quota output and the over flag
+                           checked in every cycle against a model of section 6.3
 =========================  ===================================================================
 
 9 Limitations
