@@ -33,6 +33,8 @@ rtl/hz_dfi_if_wrpath.sv
 rtl/hz_dfi_if_rdpath.sv
 rtl/hz_dfi_if.sv
 rtl/hz_refresh_pkg.sv
+rtl/hz_refresh_window.sv
+rtl/hz_refresh_alert_check.sv
 rtl/hz_refresh_seq.sv
 rtl/hz_refresh.sv
 rtl/hz_prac_abo.sv

@@ -85,6 +85,9 @@ module hz_refresh
   logic     [     NUM_RANKS-1:0] ref_force;
   logic     [     NUM_RANKS-1:0] seq_idle;
   logic     [     NUM_RANKS-1:0] seq_in_refresh;
+  logic     [     NUM_RANKS-1:0] seq_ref_hold;
+  logic     [     NUM_RANKS-1:0] seq_rfm_arm;
+  logic     [     NUM_RANKS-1:0] seq_ready;
   logic     [     NUM_RANKS-1:0] seq_ref_done;
   logic     [     NUM_RANKS-1:0] seq_slot_late;
 
@@ -92,7 +95,11 @@ module hz_refresh
   logic     [          BA_W-1:0] sb_next_r      [NUM_RANKS];
   logic     [     NUM_RANKS-1:0] ref_quiet_r;
   logic     [     NUM_RANKS-1:0] ref_slot_r;
+  logic     [     NUM_RANKS-1:0] sched_col_stop;
+  logic     [     NUM_RANKS-1:0] sched_prea;
   logic     [     NUM_BANKS-1:0] cap_block_r;
+  logic     [     NUM_BANKS-1:0] opened_r;
+  logic     [     NUM_RANKS-1:0] force_r;
 
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_seq
     localparam int BASE = r * BANKS_PER_RANK;
@@ -107,42 +114,67 @@ module hz_refresh
     end
 
     hz_refresh_seq u_seq (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_t_rfc1       (i_timing.t_rfc1),
-        .i_t_rfcsb      (i_timing.t_rfcsb),
-        .i_t_rfm        (i_timing.t_rfm),
-        .i_quiet_done   (quiet_done),
-        .i_rfm_count    (i_ctrl.rfm_count),
-        .i_ref_start    (ref_start[r]),
-        .i_ref_force    (ref_force[r]),
-        .i_ref_same_bank(i_ctrl.ref_same_bank),
-        .i_ref_ba       (sb_next_r[r]),
-        .i_rfm_req      (i_rfm_req[r]),
-        .i_sched_quiet  (i_prd_quiet[r] || ref_quiet_r[r]),
-        .i_slot_rfm     (i_prd_slot[r]),
-        .i_slot_ref     (ref_slot_r[r]),
-        .i_rdy_prea     (i_rank_ready.prea[r]),
-        .i_rdy_refab    (i_rank_ready.refab[r]),
-        .i_rdy_rfmab    (i_rank_ready.rfmab[r]),
-        .i_rdy_refsb    (rdy_refsb),
-        .i_rdy_presb    (rdy_presb),
-        .i_bank_open    (i_bank_open[BASE+:BANKS_PER_RANK]),
-        .o_req          (seq_req[r]),
-        .i_grant        (seq_grant[r]),
-        .o_act_block    (seq_act_block[r]),
-        .o_col_block    (seq_col_block[r]),
-        .o_bank_block   (seq_bank_block[r]),
-        .o_rfm_busy     (seq_rfm_busy[r]),
-        .o_rfm_owed     (seq_rfm_owed[r]),
-        .o_idle         (seq_idle[r]),
-        .o_in_refresh   (seq_in_refresh[r]),
-        .o_ref_done     (seq_ref_done[r]),
-        .o_slot_late    (seq_slot_late[r])
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_t_rfc1        (i_timing.t_rfc1),
+        .i_t_rfcsb       (i_timing.t_rfcsb),
+        .i_t_rfm         (i_timing.t_rfm),
+        .i_quiet_done    (quiet_done),
+        .i_rfm_count     (i_ctrl.rfm_count),
+        .i_ref_start     (ref_start[r]),
+        .i_ref_force     (ref_force[r]),
+        .i_ref_abort     (force_r[NUM_RANKS-1-r]),
+        .i_ref_same_bank (i_ctrl.ref_same_bank),
+        .i_ref_ba        (sb_next_r[r]),
+        .i_rfm_req       (i_rfm_req[r]),
+        .i_sched_quiet   (i_prd_quiet[r] || ref_quiet_r[r]),
+        .i_sched_col_stop(sched_col_stop[r]),
+        .i_sched_prea    (sched_prea[r]),
+        .i_slot_rfm      (i_prd_slot[r]),
+        .i_slot_ref      (ref_slot_r[r]),
+        .i_rdy_prea      (i_rank_ready.prea[r]),
+        .i_rdy_refab     (i_rank_ready.refab[r]),
+        .i_rdy_rfmab     (i_rank_ready.rfmab[r]),
+        .i_rdy_refsb     (rdy_refsb),
+        .i_rdy_presb     (rdy_presb),
+        .i_bank_open     (i_bank_open[BASE+:BANKS_PER_RANK]),
+        .i_bank_opened   (opened_r[BASE+:BANKS_PER_RANK]),
+        .o_req           (seq_req[r]),
+        .i_grant         (seq_grant[r]),
+        .o_act_block     (seq_act_block[r]),
+        .o_col_block     (seq_col_block[r]),
+        .o_bank_block    (seq_bank_block[r]),
+        .o_rfm_busy      (seq_rfm_busy[r]),
+        .o_rfm_owed      (seq_rfm_owed[r]),
+        .o_rfm_arm       (seq_rfm_arm[r]),
+        .o_ready         (seq_ready[r]),
+        .o_idle          (seq_idle[r]),
+        .o_in_refresh    (seq_in_refresh[r]),
+        .o_ref_hold      (seq_ref_hold[r]),
+        .o_ref_done      (seq_ref_done[r]),
+        .o_slot_late     (seq_slot_late[r])
     );
 
     assign o_bank_block[BASE+:BANKS_PER_RANK] = seq_bank_block[r] |
                                                 cap_block_r[BASE+:BANKS_PER_RANK];
+
+`ifndef SYNTHESIS
+    hz_refresh_alert_check #(
+        .RANK(r)
+    ) u_alert_check (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_arm         (seq_rfm_arm[r]),
+        .i_ready       (seq_ready[r]),
+        .i_forced      (ref_force[r]),
+        .i_same_bank   (i_ctrl.ref_same_bank),
+        .i_stop_bound  (i_ctrl.stop_bound),
+        .i_rfc1_cycles (nck_to_cycles(i_timing.t_rfc1)),
+        .i_rfcsb_cycles(nck_to_cycles(i_timing.t_rfcsb)),
+        .i_rp_cycles   (nck_to_cycles(i_timing.t_rp)),
+        .i_issued1     (i_issued1)
+    );
+`endif
   end
 
   assign o_act_block = seq_act_block;
@@ -164,7 +196,6 @@ module hz_refresh
   logic        [NUM_RANKS-1:0] want;
   logic        [NUM_RANKS-1:0] candidate;
   logic        [NUM_RANKS-1:0] at_limit;
-  logic        [NUM_RANKS-1:0] force_r;
   logic        [NUM_RANKS-1:0] claim;
   logic        [NUM_RANKS-1:0] force_nxt;
   logic                        ref_turn_r;
@@ -196,12 +227,16 @@ module hz_refresh
   // A rank past its postponement limit must refresh before the next boundary.
   // The window covers two episodes of RFMs and two refresh units, because the
   // second rank may have to wait for the first rank's unit and its own episode.
+  // When the window is longer than tREFI, a rank at the limit is claimed that
+  // many cycles ahead of the boundary after next.
   logic [CYC_W-1:0] rfm_span_r;
   logic [CYC_W-1:0] ref_span_r;
   logic [CYC_W-1:0] extra_span_r;
   logic [CYC_W-1:0] window_r;
   logic [CYC_W-1:0] open_at_r;
+  logic [  CYC_W:0] open_at2_r;
   logic             near_tick_r;
+  logic             near_tick2_r;
   logic [CYC_W-1:0] rfm_cycles;
   logic [CYC_W-1:0] rfc1_cycles;
   logic [CYC_W-1:0] rfcsb_cycles;
@@ -217,7 +252,9 @@ module hz_refresh
       extra_span_r <= '0;
       window_r     <= '0;
       open_at_r    <= '0;
+      open_at2_r   <= '0;
       near_tick_r  <= 1'b0;
+      near_tick2_r <= 1'b0;
     end else begin
       case (i_ctrl.rfm_count)
         RFM_CNT_2: rfm_span_r <= rfm_cycles << 1;
@@ -225,11 +262,14 @@ module hz_refresh
         RFM_CNT_1: rfm_span_r <= rfm_cycles;
         default:   rfm_span_r <= rfm_cycles;
       endcase
-      ref_span_r   <= i_ctrl.ref_same_bank ? (rfcsb_cycles << 2) : rfc1_cycles;
+      ref_span_r <= i_ctrl.ref_same_bank ? (rfcsb_cycles << 2) : rfc1_cycles;
       extra_span_r <= CYC_W'(i_ctrl.stop_bound) + CYC_W'(unsigned'(FORCE_MARGIN_CYCLES));
-      window_r     <= (rfm_span_r + ref_span_r + extra_span_r) << 1;
-      open_at_r    <= (window_r >= i_timing.t_refi) ? '0 : i_timing.t_refi - window_r;
-      near_tick_r  <= (refi_count_r >= open_at_r);
+      window_r <= (rfm_span_r + ref_span_r + extra_span_r) << 1;
+      open_at_r <= (window_r >= i_timing.t_refi) ? '0 : i_timing.t_refi - window_r;
+      open_at2_r   <= ({1'b0, window_r} >= {i_timing.t_refi, 1'b0}) ? '0 :
+                      {i_timing.t_refi, 1'b0} - {1'b0, window_r};
+      near_tick_r <= (refi_count_r >= open_at_r);
+      near_tick2_r <= ({1'b0, refi_count_r} >= open_at2_r);
     end
   end
 
@@ -253,7 +293,10 @@ module hz_refresh
     assign urgent[r] = catchup_r[r] || (debt_r[r] >= urgent_level);
     assign want[r]      = demand_ref &&
                           (urgent[r] || (!i_rank_pending[r] && (debt_r[r] > pullin_floor)));
-    assign at_limit[r] = demand_ref && (debt_r[r] > postpone_limit) && near_tick_r;
+    assign at_limit[r] = demand_ref &&
+                         (((debt_r[r] > postpone_limit) && near_tick_r) ||
+                          ((debt_r[r] == postpone_limit) && (postpone_cap != '0) &&
+                           near_tick2_r));
     assign ref_force[r] = force_r[r] || claim[r];
     assign candidate[r] = want[r] && seq_idle[r] && !seq_in_refresh[NUM_RANKS-1-r] &&
                           !force_r[NUM_RANKS-1-r] &&
@@ -306,15 +349,21 @@ module hz_refresh
   end
 
   // Only one rank holds a claim, and only while the other rank is outside any
-  // refresh, so the other rank always serves an ALERT at once
+  // refresh, so the other rank always serves an ALERT at once. A refresh that
+  // still waits for opened rows gives way to the claim of the other rank.
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       claim[r] = at_limit[r] && !seq_rfm_owed[r] && !force_r[NUM_RANKS-1-r] &&
-                 !seq_in_refresh[NUM_RANKS-1-r];
+                 (!seq_in_refresh[NUM_RANKS-1-r] || seq_ref_hold[NUM_RANKS-1-r]);
     end
     if (claim[0] && claim[1]) begin
-      claim[0] = !ref_turn_r;
-      claim[1] = ref_turn_r;
+      if (debt_r[0] != debt_r[1]) begin
+        claim[0] = (debt_r[0] > debt_r[1]);
+        claim[1] = (debt_r[1] > debt_r[0]);
+      end else begin
+        claim[0] = !ref_turn_r;
+        claim[1] = ref_turn_r;
+      end
     end
   end
 
@@ -366,10 +415,58 @@ module hz_refresh
   assign ref_offset[0] = i_timing.t_refi >> 3;
   assign ref_offset[1] = (i_timing.t_refi >> 3) + (i_timing.t_refi >> 1);
 
+  // Stages of the quiet windows: activations stop at the start, columns once
+  // the last row opened before that has had tRCD, and the PREA goes at a fixed
+  // lead that leaves tRP and one lost arbitration before the slot
+  logic [       TIM_W:0] rcd_span;
+  logic [RULE_CYC_W-1:0] col_delay_r;
+  logic [RULE_CYC_W-1:0] prea_lead_r;
+
+  assign rcd_span = {1'b0, i_timing.t_rcd} + (TIM_W + 1)'(ROW_PHASE) - (TIM_W + 1)'(COL_PHASE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      col_delay_r <= '0;
+      prea_lead_r <= '0;
+    end else begin
+      col_delay_r <= RULE_CYC_W'((rcd_span + (TIM_W + 1)'(unsigned'(NCK_PER_CYCLE - 1))) >> 3);
+      prea_lead_r <= nck_to_cycles(i_timing.t_rp) + 1'b1;
+    end
+  end
+
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_grid
     logic [CYC_W:0] window_end;
+    logic           prd_col_stop;
+    logic           prd_prea;
+    logic           ref_col_stop;
+    logic           ref_prea;
 
-    assign window_end = {1'b0, refi_count_r} + (CYC_W + 1)'(i_ctrl.prd_quiet);
+    hz_refresh_window u_prd_window (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_quiet    (i_prd_quiet[r]),
+        .i_length   (i_ctrl.prd_quiet),
+        .i_col_delay(col_delay_r),
+        .i_prea_lead(prea_lead_r),
+        .o_col_stop (prd_col_stop),
+        .o_prea     (prd_prea)
+    );
+
+    hz_refresh_window u_ref_window (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_quiet    (ref_quiet_r[r]),
+        .i_length   (i_ctrl.prd_quiet),
+        .i_col_delay(col_delay_r),
+        .i_prea_lead(prea_lead_r),
+        .o_col_stop (ref_col_stop),
+        .o_prea     (ref_prea)
+    );
+
+    assign sched_col_stop[r] = prd_col_stop || ref_col_stop;
+    assign sched_prea[r]     = prd_prea || ref_prea;
+
+    assign window_end        = {1'b0, refi_count_r} + (CYC_W + 1)'(i_ctrl.prd_quiet);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -423,12 +520,49 @@ module hz_refresh
   end
 
   // ===========================================================================
+  // Rows opened and still waiting for their column
+  // ===========================================================================
+  logic bus_col;
+  logic bus_pre;
+  logic bus_rank_close;
+  logic bus_set_close;
+
+  assign bus_col = i_issued0.slot.valid && is_col_cmd(i_issued0.slot.cmd);
+  assign bus_pre = i_issued1.slot.valid && (i_issued1.slot.cmd == CMD_PRE);
+  assign bus_rank_close = i_issued1.slot.valid && (i_issued1.slot.cmd == CMD_PREA);
+  assign bus_set_close = i_issued1.slot.valid && (i_issued1.slot.cmd == CMD_PRESB);
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_opened
+    localparam int RANK = b / BANKS_PER_RANK;
+    localparam int SET = b % BANKS_PER_BG;
+
+    logic in_rank;
+
+    assign in_rank = (i_issued1.slot.rank == RANK_W'(unsigned'(RANK)));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        opened_r[b] <= 1'b0;
+      end else if (bus_act && (slot_bank(i_issued1.slot) == BANK_W'(unsigned'(b)))) begin
+        opened_r[b] <= 1'b1;
+      end else if ((bus_col && (slot_bank(
+              i_issued0.slot
+          ) == BANK_W'(unsigned'(b)))) || (bus_pre && (slot_bank(
+              i_issued1.slot
+          ) == BANK_W'(unsigned'(b)))) || (bus_rank_close && in_rank) ||
+              (bus_set_close && in_rank && (i_issued1.slot.ba == BA_W'(unsigned'(SET))))) begin
+        opened_r[b] <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Command arbitration
   // ===========================================================================
 
   // Scheduled commands and RFMs first. Ties inside a class alternate between
-  // the ranks, except scheduled slots, where rank 0 goes first so that the
-  // outcome depends on the grid alone.
+  // the ranks, except between two scheduled jobs, where rank 0 goes first so
+  // that the outcome depends on the grid alone.
   logic arb_turn_r;
   logic tie;
 
@@ -440,7 +574,7 @@ module hz_refresh
         seq_grant[0] = 1'b1;
       end else if (seq_req[1].prio > seq_req[0].prio) begin
         seq_grant[1] = 1'b1;
-      end else if (seq_req[0].prio == CLASS_SLOT) begin
+      end else if (seq_req[0].grid && seq_req[1].grid) begin
         seq_grant[0] = 1'b1;
       end else begin
         tie          = 1'b1;

@@ -74,9 +74,10 @@ package hz_refresh_pkg;
   typedef enum logic [2:0] {
     SEQ_QUIET  = 3'd0,
     SEQ_IDLE   = 3'd1,
-    SEQ_COVER  = 3'd2,
-    SEQ_ISSUE  = 3'd3,
-    SEQ_SETTLE = 3'd4
+    SEQ_HOLD   = 3'd2,  // activations stopped, columns still open
+    SEQ_COVER  = 3'd3,
+    SEQ_ISSUE  = 3'd4,
+    SEQ_SETTLE = 3'd5
   } seq_state_e;
 
   // Arbitration between the two sequencers, highest first
@@ -89,6 +90,7 @@ package hz_refresh_pkg;
 
   typedef struct packed {
     logic            valid;
+    logic            grid;   // part of a scheduled command
     req_class_e      prio;
     cmd_e            cmd;
     logic [BA_W-1:0] ba;

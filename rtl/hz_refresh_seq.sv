@@ -17,6 +17,7 @@ module hz_refresh_seq
     // Demand refresh from the policy
     input logic            i_ref_start,
     input logic            i_ref_force,
+    input logic            i_ref_abort,
     input logic            i_ref_same_bank,
     input logic [BA_W-1:0] i_ref_ba,
 
@@ -25,6 +26,8 @@ module hz_refresh_seq
 
     // Scheduled commands
     input logic i_sched_quiet,
+    input logic i_sched_col_stop,
+    input logic i_sched_prea,
     input logic i_slot_rfm,
     input logic i_slot_ref,
 
@@ -35,6 +38,7 @@ module hz_refresh_seq
     input logic [  BANKS_PER_BG-1:0] i_rdy_refsb,
     input logic [  BANKS_PER_BG-1:0] i_rdy_presb,
     input logic [BANKS_PER_RANK-1:0] i_bank_open,
+    input logic [BANKS_PER_RANK-1:0] i_bank_opened,
 
     // Arbitration
     output seq_req_t o_req,
@@ -46,8 +50,11 @@ module hz_refresh_seq
     output logic [BANKS_PER_RANK-1:0] o_bank_block,
     output logic                      o_rfm_busy,
     output logic                      o_rfm_owed,
+    output logic                      o_rfm_arm,
+    output logic                      o_ready,
     output logic                      o_idle,
     output logic                      o_in_refresh,
+    output logic                      o_ref_hold,
     output logic                      o_ref_done,
     output logic                      o_slot_late
 );
@@ -90,27 +97,37 @@ module hz_refresh_seq
   logic                            slot_ref_owed_nxt;
   logic                            slot_ref_first_r;
   logic                            slot_ref_first_nxt;
+  logic       [    RULE_CYC_W-1:0] slot_timer_r;
+  logic       [    RULE_CYC_W-1:0] slot_timer_nxt;
 
   // ===========================================================================
   // Bank sets
   // ===========================================================================
-  logic                            any_open;
-  logic       [  BANKS_PER_BG-1:0] set_open;
-  logic       [BANKS_PER_RANK-1:0] set_mask;
+  function automatic logic [BANKS_PER_RANK-1:0] bank_set(logic [BA_W-1:0] ba);
+    logic [BANKS_PER_RANK-1:0] mask;
+    for (int bg = 0; bg < NUM_BG; bg++) begin
+      for (int b = 0; b < BANKS_PER_BG; b++) begin
+        mask[bg*BANKS_PER_BG+b] = (BA_W'(unsigned'(b)) == ba);
+      end
+    end
+    return mask;
+  endfunction
+
+  logic                    any_open;
+  logic                    any_opened;
+  logic                    set_opened;
+  logic [BANKS_PER_BG-1:0] set_open;
 
   always_comb begin
-    any_open = |i_bank_open;
+    any_open   = |i_bank_open;
+    any_opened = |i_bank_opened;
     for (int ba = 0; ba < BANKS_PER_BG; ba++) begin
       set_open[ba] = 1'b0;
       for (int bg = 0; bg < NUM_BG; bg++) begin
         set_open[ba] = set_open[ba] | i_bank_open[bg*BANKS_PER_BG+ba];
       end
     end
-    for (int bg = 0; bg < NUM_BG; bg++) begin
-      for (int ba = 0; ba < BANKS_PER_BG; ba++) begin
-        set_mask[bg*BANKS_PER_BG+ba] = (BA_W'(unsigned'(ba)) == i_ref_ba);
-      end
-    end
+    set_opened = |(i_bank_opened & bank_set(ba_r));
   end
 
   // ===========================================================================
@@ -197,15 +214,19 @@ module hz_refresh_seq
             req.cmd   = CMD_PRESB;
           end
         end
+        // The PREA waits for its fixed point before the slot, so that its
+        // cycle depends on the grid and not on the rank's last commands
         JOB_SLOT: begin
           req.prio = CLASS_SLOT;
+          req.grid = 1'b1;
           if (slot_head_ref && i_rdy_refab) begin
             req.valid = 1'b1;
             req.cmd   = CMD_REFAB;
           end else if (slot_head_rfm && i_rdy_rfmab) begin
             req.valid = 1'b1;
             req.cmd   = CMD_RFMAB;
-          end else if (any_open && i_rdy_prea) begin
+          end else if (any_open && i_rdy_prea &&
+                       (i_sched_prea || slot_head_ref || slot_head_rfm)) begin
             req.prio  = slot_head_ref || slot_head_rfm ? CLASS_SLOT : CLASS_RFM;
             req.valid = 1'b1;
             req.cmd   = CMD_PREA;
@@ -256,6 +277,7 @@ module hz_refresh_seq
     // Timers
     rfm_timer_nxt      = (rfm_timer_r != '0) ? rfm_timer_r - 1'b1 : '0;
     ref_timer_nxt      = (ref_timer_r != '0) ? ref_timer_r - 1'b1 : '0;
+    slot_timer_nxt     = (slot_timer_r != '0) ? slot_timer_r - 1'b1 : '0;
 
     // Demand RFM bookkeeping
     if (rfm_arm) begin
@@ -299,6 +321,10 @@ module hz_refresh_seq
       ref_timer_nxt = (req.cmd == CMD_REFSB) ? nck_to_cycles(i_t_rfcsb) - 1'b1 :
           nck_to_cycles(i_t_rfc1) - 1'b1;
     end
+    if (granted_slot) begin
+      slot_timer_nxt = RULE_CYC_W'(unsigned'(MAINT_LATENCY - 1)) +
+          nck_to_cycles((req.cmd == CMD_REFAB) ? i_t_rfc1 : i_t_rfm);
+    end
 
     // A REFsb also gates ACTs to the other bank sets (tRREFD), and stage 1 cannot
     // see it until readiness does. Block the whole rank while it settles.
@@ -315,32 +341,97 @@ module hz_refresh_seq
         end
       end
 
+      // A demand episode still in force goes ahead of the grid, which then
+      // issues late. A scheduled window stops activations only, and so does
+      // a refresh, until the rows it opened have had their column.
       SEQ_IDLE: begin
-        if (i_sched_quiet || slot_pending || i_slot_ref || i_slot_rfm) begin
-          state_nxt     = SEQ_COVER;
-          job_nxt       = JOB_SLOT;
-          count_nxt     = '0;
-          act_block_nxt = 1'b1;
-          col_block_nxt = 1'b1;
-        end else if (rfm_go) begin
+        count_nxt = '0;
+        if (rfm_go) begin
           state_nxt     = SEQ_COVER;
           job_nxt       = JOB_RFM;
-          count_nxt     = '0;
           act_block_nxt = 1'b1;
           col_block_nxt = 1'b1;
+        end else if (slot_pending || i_slot_ref || i_slot_rfm ||
+                     (i_sched_quiet && i_sched_col_stop)) begin
+          state_nxt     = SEQ_COVER;
+          job_nxt       = JOB_SLOT;
+          act_block_nxt = 1'b1;
+          col_block_nxt = 1'b1;
+        end else if (i_sched_quiet) begin
+          state_nxt     = SEQ_HOLD;
+          job_nxt       = JOB_SLOT;
+          act_block_nxt = 1'b1;
         end else if (ref_go) begin
-          state_nxt = SEQ_COVER;
-          count_nxt = '0;
-          if (i_ref_same_bank) begin
-            job_nxt        = JOB_REFSB;
-            ba_nxt         = i_ref_ba;
-            bank_block_nxt = set_mask;
-          end else begin
-            job_nxt       = JOB_REFAB;
-            act_block_nxt = 1'b1;
-            col_block_nxt = 1'b1;
-          end
+          state_nxt     = SEQ_HOLD;
+          job_nxt       = i_ref_same_bank ? JOB_REFSB : JOB_REFAB;
+          ba_nxt        = i_ref_ba;
+          act_block_nxt = 1'b1;
         end
+      end
+
+      // Opened rows take their column before the rank or set is closed. A
+      // forced refresh does not wait, and a claim of the other rank ends the
+      // wait of a refresh that is not forced.
+      SEQ_HOLD: begin
+        if (int'(count_r) < BLOCK_COVER) begin
+          count_nxt = count_r + 1'b1;
+        end
+        case (job_r)
+          JOB_SLOT: begin
+            if (rfm_go) begin
+              state_nxt     = SEQ_COVER;
+              job_nxt       = JOB_RFM;
+              count_nxt     = '0;
+              col_block_nxt = 1'b1;
+            end else if (i_sched_col_stop || slot_pending || i_slot_ref || i_slot_rfm) begin
+              state_nxt     = SEQ_COVER;
+              count_nxt     = '0;
+              col_block_nxt = 1'b1;
+            end else if (!i_sched_quiet) begin
+              state_nxt     = SEQ_IDLE;
+              job_nxt       = JOB_NONE;
+              act_block_nxt = 1'b0;
+            end
+          end
+          JOB_REFAB: begin
+            if (ref_yield) begin
+              state_nxt     = SEQ_COVER;
+              job_nxt       = JOB_RFM;
+              count_nxt     = '0;
+              col_block_nxt = 1'b1;
+            end else if (i_ref_abort && !i_ref_force) begin
+              state_nxt     = SEQ_IDLE;
+              job_nxt       = JOB_NONE;
+              act_block_nxt = 1'b0;
+            end else if (i_ref_force || ((int'(count_r) == BLOCK_COVER) && !any_opened)) begin
+              state_nxt     = SEQ_COVER;
+              count_nxt     = '0;
+              col_block_nxt = 1'b1;
+            end
+          end
+          JOB_REFSB: begin
+            if (ref_yield || (i_ref_abort && !i_ref_force)) begin
+              state_nxt     = SEQ_IDLE;
+              job_nxt       = JOB_NONE;
+              act_block_nxt = 1'b0;
+            end else if (i_ref_force || ((int'(count_r) == BLOCK_COVER) && !set_opened)) begin
+              state_nxt      = SEQ_COVER;
+              count_nxt      = '0;
+              act_block_nxt  = 1'b0;
+              bank_block_nxt = bank_set(ba_r);
+            end
+          end
+          JOB_NONE, JOB_INIT, JOB_RFM: begin
+            state_nxt     = SEQ_IDLE;
+            job_nxt       = JOB_NONE;
+            act_block_nxt = 1'b0;
+          end
+          default: begin
+            state_nxt     = SEQ_IDLE;
+            job_nxt       = JOB_NONE;
+            act_block_nxt = 1'b0;
+          end
+        endcase
       end
 
       // Blocks reach stage 1 now; readiness covers them BLOCK_COVER later
@@ -391,7 +482,9 @@ module hz_refresh_seq
               end
             end
             JOB_SLOT: begin
-              if (!i_sched_quiet && !slot_pending && !i_slot_ref && !i_slot_rfm) begin
+              if (rfm_go) begin
+                job_nxt = JOB_RFM;
+              end else if (!i_sched_quiet && !slot_pending && !i_slot_ref && !i_slot_rfm) begin
                 state_nxt     = SEQ_IDLE;
                 job_nxt       = JOB_NONE;
                 act_block_nxt = 1'b0;
@@ -474,6 +567,7 @@ module hz_refresh_seq
       slot_rfm_owed_r  <= '0;
       slot_ref_owed_r  <= 1'b0;
       slot_ref_first_r <= 1'b0;
+      slot_timer_r     <= '0;
     end else begin
       state_r          <= state_nxt;
       job_r            <= job_nxt;
@@ -491,29 +585,33 @@ module hz_refresh_seq
       slot_rfm_owed_r  <= slot_rfm_owed_nxt;
       slot_ref_owed_r  <= slot_ref_owed_nxt;
       slot_ref_first_r <= slot_ref_first_nxt;
+      slot_timer_r     <= slot_timer_nxt;
     end
   end
 
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign o_act_block  = act_block_r;
-  assign o_col_block  = col_block_r;
+  assign o_act_block = act_block_r;
+  assign o_col_block = col_block_r;
   assign o_bank_block = bank_block_r;
-  assign o_rfm_busy   = (rfm_owed_r != '0) || (rfm_timer_r != '0);
-  assign o_rfm_owed   = (rfm_owed_r != '0);
-  assign o_idle       = (state_r == SEQ_IDLE);
+  assign o_rfm_busy = (rfm_owed_r != '0) || (rfm_timer_r != '0);
+  assign o_rfm_owed = (rfm_owed_r != '0);
+  assign o_rfm_arm = rfm_arm;
+  assign o_ready = (state_r != SEQ_QUIET) && (job_r != JOB_INIT);
+  assign o_idle = (state_r == SEQ_IDLE);
   assign o_in_refresh = (job_r == JOB_REFAB) || (job_r == JOB_REFSB) || (ref_timer_r != '0);
-  assign o_ref_done   = granted_ref && (job_r != JOB_SLOT);
+  assign o_ref_hold   = (state_r == SEQ_HOLD) && ((job_r == JOB_REFAB) || (job_r == JOB_REFSB)) &&
+                        (ref_timer_r == '0);
+  assign o_ref_done = granted_ref && (job_r != JOB_SLOT);
 
   // A slot is late when its command cannot be decided in the slot cycle and
-  // no earlier scheduled command of this rank is waiting or still running
+  // no earlier scheduled command of this rank is waiting or still running.
+  // Demand RFMs do not count as earlier commands.
   logic slot_collision;
   logic slot_on_time;
 
-  assign slot_collision = slot_pending ||
-                          ((job_r == JOB_SLOT) && ((state_r == SEQ_SETTLE) ||
-                                                   (rfm_timer_r != '0) || (ref_timer_r != '0)));
+  assign slot_collision = slot_pending || (slot_timer_r != '0);
   assign slot_on_time   = (job_r == JOB_SLOT) && (state_r == SEQ_ISSUE) && req.valid &&
                           ((req.cmd == CMD_REFAB) || (req.cmd == CMD_RFMAB));
   assign o_slot_late = (i_slot_rfm || i_slot_ref) && !slot_collision && !slot_on_time;
@@ -564,6 +662,22 @@ module hz_refresh_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                            (granted && (req.cmd == CMD_REFSB))
                                            |=> o_act_block [* SETTLE_CYCLES]);
+
+  // A refresh that is not forced closes no row that still waits for its column
+  a_opened_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                     (req.valid && (req.cmd == CMD_PREA) && (job_r == JOB_REFAB) &&
+                                      !i_ref_force) |-> !any_opened);
+  a_set_opened_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                         (req.valid && (req.cmd == CMD_PRESB) && !i_ref_force)
+                                         |-> !set_opened);
+
+  // Activations stop ahead of columns
+  a_hold_columns_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                         (state_r == SEQ_HOLD) |-> (act_block_r && !col_block_r &&
+                                                                    (bank_block_r == '0)));
 
   // Settle covers the command latency
   a_settle_len :

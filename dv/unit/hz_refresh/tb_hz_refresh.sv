@@ -32,6 +32,7 @@ module tb_hz_refresh;
   logic        [            NUM_BANKS-1:0] bank_open;
   logic        [            NUM_RANKS-1:0] rank_pending;
   logic                                    alert_n;
+  logic        [            NUM_RANKS-1:0] tb_rfm_req;
 
   logic                                    maint_reserve;
   slot_t                                   maint_cmd;
@@ -74,7 +75,7 @@ module tb_hz_refresh;
       .i_rank_ready    (rank_ready),
       .i_bank_open     (bank_open),
       .i_rank_pending  (rank_pending),
-      .i_rfm_req       (rfm_req),
+      .i_rfm_req       (rfm_req | tb_rfm_req),
       .i_prd_quiet     (prd_quiet),
       .i_prd_slot      (prd_slot),
       .o_maint_reserve (maint_reserve),
@@ -137,12 +138,19 @@ module tb_hz_refresh;
   bit prd_check;  // scheduled commands land exactly on the grid
   int periodic_at_tick;  // switch to periodic mode at this interval boundary
   int pre_percent;  // chance that a stub row pick to an open bank is a PRE
+  bit col_first;  // stub columns serve freshly opened rows first
+  int stall_bank;  // bank whose opened row never gets a column (a write in read mode)
+  bit drain_check;  // no unforced refresh closes a row before its column
+  bit probe_on;  // ACTs placed around the quiet-window activation stop of rank 0
+  int switch_mode;  // 1 demand to periodic with an episode in force, 2 periodic to demand
+  int late_allowed;  // scheduled commands that may issue late
 
   // ===========================================================================
   // Bank model at nCK precision
   // ===========================================================================
   class bank_model;
     bit          open_b  [NUM_BANKS];
+    bit          opened  [NUM_BANKS];  // activated, no column yet
     longint      act_ok  [NUM_BANKS];
     longint      pre_ok  [NUM_BANKS];
     longint      col_ok  [NUM_BANKS];
@@ -155,6 +163,7 @@ module tb_hz_refresh;
       tim = t;
       for (int b = 0; b < NUM_BANKS; b++) begin
         open_b[b] = 1'b0;
+        opened[b] = 1'b0;
         act_ok[b] = 0;
         pre_ok[b] = 0;
         col_ok[b] = 0;
@@ -219,6 +228,7 @@ module tb_hz_refresh;
     endfunction
 
     function void close_bank(int k, longint n);
+      opened[k] = 1'b0;
       if (open_b[k]) begin
         open_b[k] = 1'b0;
         act_ok[k] = max2(act_ok[k], n + tim.t_rp);
@@ -231,12 +241,19 @@ module tb_hz_refresh;
       case (cmd)
         CMD_ACT: begin
           open_b[b] = 1'b1;
+          opened[b] = 1'b1;
           act_ok[b] = n + tim.t_rc;
           pre_ok[b] = n + tim.t_ras;
           col_ok[b] = n + tim.t_rcd;
         end
-        CMD_RD:  pre_ok[b] = max2(pre_ok[b], n + tim.t_rtp);
-        CMD_WR:  pre_ok[b] = max2(pre_ok[b], n + tim.t_cwl + 8 + tim.t_wr);
+        CMD_RD: begin
+          pre_ok[b] = max2(pre_ok[b], n + tim.t_rtp);
+          opened[b] = 1'b0;
+        end
+        CMD_WR: begin
+          pre_ok[b] = max2(pre_ok[b], n + tim.t_cwl + 8 + tim.t_wr);
+          opened[b] = 1'b0;
+        end
         CMD_PRE: close_bank(b, n);
         CMD_PREA: begin
           for (int i = 0; i < BANKS_PER_RANK; i++) close_bank(rank * BANKS_PER_RANK + i, n);
@@ -328,6 +345,9 @@ module tb_hz_refresh;
   longint                 ref_bus          [NUM_RANKS];
   bit                     ref_was_ab       [NUM_RANKS];
   longint                 last_rfm         [NUM_RANKS];
+  longint                 last_rfm_before  [NUM_RANKS];
+  bit                     ref_forced       [NUM_RANKS];
+  int                     first_delay      [NUM_RANKS];
 
   // ALERT scenario
   longint                 fall_cycle;
@@ -358,6 +378,22 @@ module tb_hz_refresh;
   int                     cap_count        [NUM_BANKS];
   int                     prd_alerts;
   int                     prd_falls;
+
+  // Opened-row drain and quiet-window probes
+  bit                     wasted           [NUM_RANKS];
+  int                     hold_cols;
+  int                     forced_waste;
+  longint                 probe_target;
+  longint                 probe_stop;
+  longint                 probe_slot;
+  int                     probe_next;
+  int                     probe_bank;
+  int                     probe_planned;
+  int                     probe_round;
+  int                     probe_acts       [        2];
+  int                     prea_checked;
+  int                     late_used;
+  longint                 inject_at;
 
   // Stub pipeline
   slot_t                  plan_row1;
@@ -394,6 +430,20 @@ module tb_hz_refresh;
   function automatic slot_t stub_row(longint u);
     slot_t s;
     s = '0;
+    if (probe_on && u == probe_target) begin
+      probe_planned++;
+      for (int k = 0; k < BANKS_PER_RANK; k++) begin
+        int b;
+        b = (probe_next + k) % BANKS_PER_RANK;
+        if (!act_block_prev[0] && !act_stop_prev && !bank_block_prev[b] && (proj_model.legal(
+                CMD_ACT, 0, b / BANKS_PER_BG, b % BANKS_PER_BG, 8 * u + ROW_PHASE
+            ) == "")) begin
+          probe_next = b + 1;
+          probe_bank = b;
+          return make_slot(CMD_ACT, 0, b / BANKS_PER_BG, b % BANKS_PER_BG, ROW_PHASE);
+        end
+      end
+    end
     for (int i = 0; i < TRIES; i++) begin
       int r;
       int g;
@@ -413,7 +463,7 @@ module tb_hz_refresh;
           s = make_slot(CMD_ACT, r, g, a, ROW_PHASE);
           break;
         end
-      end else if (!act_block_prev[r] && !col_block_prev[r] && ($urandom_range(
+      end else if (!act_block_prev[r] && !col_block_prev[r] && b != stall_bank && ($urandom_range(
               0, 99
           ) < pre_percent) && (proj_model.legal(
               CMD_PRE, r, g, a, n
@@ -428,6 +478,22 @@ module tb_hz_refresh;
   function automatic slot_t stub_col(longint u, slot_t row);
     slot_t s;
     s = '0;
+    if (col_first) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        int   r;
+        cmd_e c;
+        r = b / BANKS_PER_RANK;
+        c = ($urandom_range(0, 99) < wr_percent) ? CMD_WR : CMD_RD;
+        if (!proj_model.opened[b] || b == stall_bank || bank_block_prev[b] || col_block_prev[r])
+          continue;
+        if (row.valid && (slot_bank(row) == BANK_W'(b))) continue;
+        if (proj_model.legal(
+                c, r, (b % BANKS_PER_RANK) / BANKS_PER_BG, b % BANKS_PER_BG, 8 * u + COL_PHASE
+            ) == "") begin
+          return make_slot(c, r, (b % BANKS_PER_RANK) / BANKS_PER_BG, b % BANKS_PER_BG, COL_PHASE);
+        end
+      end
+    end
     for (int i = 0; i < TRIES; i++) begin
       int r;
       int g;
@@ -441,7 +507,7 @@ module tb_hz_refresh;
       b = bank_of(r, g, a);
       n = 8 * u + COL_PHASE;
       c = ($urandom_range(0, 99) < wr_percent) ? CMD_WR : CMD_RD;
-      if (!traffic_on[r] || bank_block_prev[b] || col_block_prev[r]) continue;
+      if (!traffic_on[r] || bank_block_prev[b] || col_block_prev[r] || b == stall_bank) continue;
       if (row.valid && (slot_bank(row) == BANK_W'(b))) continue;
       if (proj_model.open_b[b] && (proj_model.legal(c, r, g, a, n) == "")) begin
         s = make_slot(c, r, g, a, COL_PHASE);
@@ -463,11 +529,26 @@ module tb_hz_refresh;
     why = bus_model.legal(s.cmd, r, int'(s.bg), int'(s.ba), n);
     if (why != "") fail($sformatf("%s rank %0d bg %0d ba %0d", why, r, s.bg, s.ba));
     if (from_queue) begin
+      if (is_col_cmd(
+              s.cmd
+          ) && bus_model.opened[int'(slot_bank(
+              s
+          ))] && act_block[r] && !col_block[r]) begin
+        hold_cols++;
+      end
+      if (probe_on && s.cmd == CMD_ACT && r == 0 && int'(slot_bank(
+              s
+          )) == probe_bank && cyc == probe_target) begin
+        probe_acts[(cyc<=probe_stop)?0 : 1]++;
+        if (cyc > probe_stop)
+          fail($sformatf("ACT on rank 0 %0d cycles after the stop", cyc - probe_stop));
+      end
       if (s.cmd == CMD_ACT) begin
         int b;
         b = int'(slot_bank(s));
         cap_count[b]++;
-        if (periodic_since >= 0 && cyc > periodic_since + 4 && ctrl.prd_act_cap != 0 &&
+        if (ctrl.periodic && periodic_since >= 0 && cyc > periodic_since + 4 &&
+            ctrl.prd_act_cap != 0 &&
             cap_count[b] > int'(ctrl.prd_act_cap)) begin
           fail($sformatf("bank %0d activated %0d times between scheduled RFMs", b, cap_count[b]));
         end
@@ -479,6 +560,30 @@ module tb_hz_refresh;
     end
 
     if (cyc < QUIET) fail($sformatf("%s inside the post-reset quiet time", s.cmd.name()));
+
+    // Rows closed by maintenance before their column
+    if (s.cmd == CMD_PREA || s.cmd == CMD_PRESB) begin
+      for (int i = 0; i < BANKS_PER_RANK; i++) begin
+        int k;
+        k = r * BANKS_PER_RANK + i;
+        if (bus_model.opened[k] && (s.cmd == CMD_PREA || i % BANKS_PER_BG == int'(s.ba))) begin
+          wasted[r] = 1'b1;
+          if (probe_on && r == 0 && k == probe_bank && probe_acts[0] > 0 &&
+              cyc > probe_target && cyc < probe_slot) begin
+            fail($sformatf(
+                 "row opened %0d cycles before the stop closed before its column",
+                 probe_stop - probe_target
+                 ));
+          end
+        end
+      end
+    end
+    if (probe_on && r == 0 && s.cmd == CMD_PREA && probe_slot > cyc && probe_slot < cyc + 40) begin
+      prea_checked++;
+      if (cyc - probe_slot != -(cyc_of(int'(timing.t_rp)) + 1)) begin
+        fail($sformatf("quiet-window PREA %0d cycles before its slot", probe_slot - cyc));
+      end
+    end
     // A demand refresh already started when the mode changed still completes
     if (prd_check && periodic_since >= 0 && ((s.cmd == CMD_RFMAB) || (s.cmd == CMD_REFAB)) &&
         !(cyc < periodic_since + 200 && (sched_grid[r].size() == 0 || sched_grid[r][0] > cyc + 10))) begin
@@ -489,16 +594,22 @@ module tb_hz_refresh;
       CMD_REFAB, CMD_REFSB: begin
         if (ref_end_nck[1-r] > n) fail("both ranks inside a refresh");
         // A refresh at the postponement limit goes ahead of a later episode
-        if (fall_cycle >= 0 && cyc >= fall_cycle + HOLD_FROM && owed[r] > 0 &&
-            !(debt_live && debt[r] > int'(ctrl.ref_postpone))) begin
+        if (fall_cycle >= 0 && cyc >= fall_cycle + HOLD_FROM && owed[r] > 0 && !forced_ok(r)) begin
           fail($sformatf("refresh on rank %0d before its RFMs", r));
         end
         ref_end_nck[r] = n + ((s.cmd == CMD_REFAB) ? timing.t_rfc1 : timing.t_rfcsb);
-        if (fall_cycle >= 0 && first_rfm[r] < 0 && debt_live && debt[r] > int'(ctrl.ref_postpone)) begin
-          forced_end[r] = cyc_of(int'(ref_end_nck[r] - ROW_PHASE)) + 2;
+        if (fall_cycle >= 0 && first_rfm[r] < 0 && forced_ok(r)) begin
+          forced_end[r] = cyc_of(int'(ref_end_nck[r] - ROW_PHASE)) + cyc_of(int'(timing.t_rp)) + 2;
         end
         ref_bus[r]    = cyc;
         ref_was_ab[r] = (s.cmd == CMD_REFAB);
+        ref_forced[r] = forced_ok(r);
+        if (drain_check && wasted[r]) begin
+          if (!ref_forced[r])
+            fail($sformatf("unforced refresh on rank %0d closed an opened row", r));
+          else forced_waste++;
+        end
+        wasted[r] = 1'b0;
         if (s.cmd == CMD_REFSB) begin
           if (int'(s.ba) != refsb_count[r] % BANKS_PER_BG) fail("REFsb bank sets out of order");
           refsb_count[r]++;
@@ -515,12 +626,15 @@ module tb_hz_refresh;
         end
       end
       CMD_RFMAB: begin
+        wasted[r] = 1'b0;
         rfm_total[r]++;
+        last_rfm_before[r] = last_rfm[r];
         last_rfm[r] = cyc;
         if (owed[r] > 0) owed[r]--;
         if (fall_cycle >= 0 && first_rfm[r] < 0) begin
           longint limit;
-          first_rfm[r] = cyc;
+          first_rfm[r]   = cyc;
+          first_delay[r] = int'(cyc - fall_cycle);
           if (fresh) begin
             limit = fall_cycle + BOUND;
             // A rank inside tRFC1 at detection is served when it ends
@@ -543,7 +657,14 @@ module tb_hz_refresh;
         end
         if (followon_state == 2) begin
           followon_seen[r]++;
-          if (followon_seen[r] == 1 && cyc > followon_from) begin
+          // A forced refresh claimed between the episodes goes first
+          if (followon_seen[r] == 1 && cyc > followon_from &&
+              !(ref_bus[r] >= last_rfm_before[r] && ref_forced[r] &&
+                cyc <= cyc_of(
+                  int'(ref_end_nck[r] - ROW_PHASE)
+              ) + cyc_of(
+                  int'(timing.t_rp)
+              ) + 2)) begin
             fail($sformatf("rank %0d follow-on RFM late by %0d", r, cyc - followon_from));
           end
         end
@@ -572,7 +693,12 @@ module tb_hz_refresh;
     due = max2(sched_grid[r][0], sched_busy[r]);
     void'(sched_grid[r].pop_front());
     void'(sched_is_ref[r].pop_front());
-    if (cyc != due && !(cyc == due + 1 && sched_last[1-r] == due)) begin
+    if (cyc != due && !(cyc == due + 1 && sched_last[1-r] == due) && late_used < late_allowed &&
+        cyc <= due + cyc_of(
+            int'(timing.t_rfm)
+        ) + 8) begin
+      late_used++;
+    end else if (cyc != due && !(cyc == due + 1 && sched_last[1-r] == due)) begin
       fail($sformatf(
            "rank %0d scheduled %s at %0d, grid %0d", r, is_ref ? "REFab" : "RFMab", cyc, due));
     end
@@ -610,6 +736,24 @@ module tb_hz_refresh;
       end
     end
   endtask
+
+  // Forced-refresh window of the specification, in cycles
+  function automatic longint force_window();
+    longint unit;
+    unit = ctrl.ref_same_bank ? 4 * cyc_of(int'(timing.t_rfcsb)) : cyc_of(int'(timing.t_rfc1));
+    return 2 * (rfm_count_num() * cyc_of(int'(timing.t_rfm)) + unit + ctrl.stop_bound + 64);
+  endfunction
+
+  // A refresh may go ahead of owed RFMs past the postponement limit, or at
+  // the limit when the window is longer than tREFI and the boundary after
+  // next is within the window
+  function automatic bit forced_ok(int r);
+    if (!debt_live) return 1'b0;
+    if (debt[r] > int'(ctrl.ref_postpone)) return 1'b1;
+    return (debt[r] == int'(ctrl.ref_postpone)) && (ctrl.ref_postpone != 0) &&
+        (force_window() > longint'(timing.t_refi)) &&
+        (next_tick - cyc + timing.t_refi <= force_window() + 2);
+  endfunction
 
   // Episode end in the model: last tRFM over on both ranks plus the settle time
   function automatic longint rfm_idle_cycle();
@@ -801,6 +945,41 @@ module tb_hz_refresh;
         fail("no RFM on the subchannel within the bound");
       end
 
+      // Quiet-window probes: one ACT per rank 0 window, swept from three cycles
+      // before the activation stop to three after it
+      if (probe_on && enable_cycle >= 0 && cyc > probe_slot) begin
+        longint p;
+        longint slot;
+        p    = ctrl.prd_period;
+        slot = enable_cycle + p + 3;
+        while (slot - ctrl.prd_quiet - 10 <= cyc) slot += p;
+        probe_slot   = slot;
+        probe_stop   = slot - ctrl.prd_quiet;
+        probe_target = probe_stop + (probe_round % 7) - 3;
+        probe_round++;
+      end
+
+      // Mode changes with an episode in force
+      tb_rfm_req <= '0;
+      if (switch_mode == 1 && ticks == periodic_at_tick - 1 && next_tick - cyc == 20 && !ep_live) begin
+        drop_alert(0, 1'b1);
+      end
+      if (switch_mode == 2 && inject_at >= 0 && (cyc == inject_at || cyc == inject_at + 1)) begin
+        tb_rfm_req <= '1;
+        if (cyc == inject_at) begin
+          fall_cycle = cyc + 1 - 3;
+          fresh      = 1'b1;
+          ep_live    = 1'b1;
+          release_at = -1;
+          episodes_checked++;
+          for (int r = 0; r < NUM_RANKS; r++) begin
+            owed[r]       = int'(rfm_count_num());
+            first_rfm[r]  = -1;
+            forced_end[r] = -1;
+          end
+        end
+      end
+
       // Scenarios
       case (alert_mode)
         1: begin
@@ -908,6 +1087,12 @@ module tb_hz_refresh;
     check_pending_rank = 1'b0;
     check_idle_rank    = 1'b0;
     ref_enable_at      = QUIET + 50;
+    col_first          = 1'b0;
+    stall_bank         = -1;
+    drain_check        = 1'b0;
+    probe_on           = 1'b0;
+    switch_mode        = 0;
+    late_allowed       = 0;
 
     case (test_name)
       "t_reset_quiet": begin
@@ -1022,7 +1207,7 @@ module tb_hz_refresh;
       end
       "t_periodic_quiet": begin
         ctrl.periodic  = 1'b1;
-        ctrl.prd_quiet = 8'd24;
+        ctrl.prd_quiet = 8'd31;
         prd_check      = 1'b1;
         wr_percent     = 100;
       end
@@ -1066,6 +1251,58 @@ module tb_hz_refresh;
         timing.t_refi      = 16'd900;
         run_cycles         = 60000;
       end
+      "t_open_drain": begin
+        col_first   = 1'b1;
+        drain_check = 1'b1;
+        pre_percent = 60;
+      end
+      "t_open_drain_sb": begin
+        ctrl.ref_same_bank = 1'b1;
+        col_first          = 1'b1;
+        drain_check        = 1'b1;
+        pre_percent        = 60;
+      end
+      "t_open_drain_forced": begin
+        col_first         = 1'b1;
+        drain_check       = 1'b1;
+        stall_bank        = 5;
+        ctrl.ref_postpone = 3'd1;
+        ctrl.ref_pullin   = 3'd1;
+        run_cycles        = 40000;
+      end
+      "t_open_drain_alert": begin
+        col_first         = 1'b1;
+        drain_check       = 1'b1;
+        stall_bank        = 37;
+        alert_mode        = 1;
+        ctrl.ref_postpone = 3'd2;
+        run_cycles        = 40000;
+      end
+      "t_quiet_stages": begin
+        ctrl.periodic  = 1'b1;
+        ctrl.prd_quiet = 8'd31;
+        prd_check      = 1'b1;
+        probe_on       = 1'b1;
+        col_first      = 1'b1;
+        wr_percent     = 100;
+        pre_percent    = 50;
+        run_cycles     = 40000;
+      end
+      "t_switch_late": begin
+        prd_check        = 1'b1;
+        periodic_at_tick = 4;
+        switch_mode      = 1;
+        late_allowed     = 1;
+        ctrl.prd_period  = 16'd1380;
+        run_cycles       = 20000;
+      end
+      "t_switch_demand": begin
+        ctrl.periodic    = 1'b1;
+        periodic_at_tick = 4;
+        switch_mode      = 2;
+        ctrl.prd_period  = 16'd781;
+        run_cycles       = 12000;
+      end
       default: begin
         $display("FAIL %s unknown test", test_name);
         $finish;
@@ -1103,27 +1340,45 @@ module tb_hz_refresh;
     late_seen        = 0;
     prd_alerts       = 0;
     prd_falls        = 0;
+    hold_cols        = 0;
+    forced_waste     = 0;
+    probe_target     = -1;
+    probe_stop       = -1;
+    probe_slot       = -1;
+    probe_next       = 0;
+    probe_bank       = -1;
+    probe_planned    = 0;
+    probe_round      = 0;
+    probe_acts       = '{0, 0};
+    prea_checked     = 0;
+    late_used        = 0;
+    inject_at        = -1;
+    tb_rfm_req       = '0;
     for (int b = 0; b < NUM_BANKS; b++) cap_count[b] = 0;
     followon_from = 0;
     stop_seen     = 1'b0;
     for (int r = 0; r < NUM_RANKS; r++) begin
-      debt[r]          = 0;
-      sched_busy[r]    = 0;
-      sched_last[r]    = -10;
-      catchup[r]       = 1'b0;
-      min_debt[r]      = 0;
-      ref_units[r]     = 0;
-      refsb_count[r]   = 0;
-      rfm_total[r]     = 0;
-      prea_total[r]    = 0;
-      ref_end_nck[r]   = 0;
-      ref_bus[r]       = -100;
-      ref_was_ab[r]    = 1'b0;
-      last_rfm[r]      = -1000;
-      owed[r]          = 0;
-      first_rfm[r]     = -1;
-      forced_end[r]    = -1;
-      followon_seen[r] = 0;
+      debt[r]            = 0;
+      sched_busy[r]      = 0;
+      sched_last[r]      = -10;
+      catchup[r]         = 1'b0;
+      min_debt[r]        = 0;
+      ref_units[r]       = 0;
+      refsb_count[r]     = 0;
+      rfm_total[r]       = 0;
+      prea_total[r]      = 0;
+      ref_end_nck[r]     = 0;
+      ref_bus[r]         = -100;
+      ref_was_ab[r]      = 1'b0;
+      last_rfm[r]        = -1000;
+      last_rfm_before[r] = -1000;
+      ref_forced[r]      = 1'b0;
+      wasted[r]          = 1'b0;
+      first_delay[r]     = -1;
+      owed[r]            = 0;
+      first_rfm[r]       = -1;
+      forced_end[r]      = -1;
+      followon_seen[r]   = 0;
     end
     plan_row1       = '0;
     plan_col1       = '0;
@@ -1167,8 +1422,18 @@ module tb_hz_refresh;
     if (periodic_at_tick > 0) begin
       wait (switch_req || cyc == run_cycles);
       @(negedge clk);
-      ctrl.periodic = 1'b1;
-      debt_live     = 1'b0;
+      if (switch_mode == 2) begin
+        ctrl.periodic = 1'b0;
+        inject_at     = cyc + 2;
+        debt_live     = 1'b1;
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          debt[r]    = int'(ctrl.ref_postpone);
+          catchup[r] = (ctrl.ref_postpone != 0);
+        end
+      end else begin
+        ctrl.periodic = 1'b1;
+        debt_live     = 1'b0;
+      end
     end
 
     wait (cyc == run_cycles);
@@ -1206,8 +1471,23 @@ module tb_hz_refresh;
       fail($sformatf("only %0d episodes", episodes_checked));
     end
     if (alert_mode == 4 && followon_checked < 2) fail("no follow-on episode");
+    if (test_name inside {"t_open_drain", "t_open_drain_sb"} && hold_cols == 0) begin
+      fail("no column served an opened row while a refresh held activations");
+    end
+    if (test_name == "t_open_drain_forced" && forced_waste == 0) begin
+      fail("the stalled row never met a forced refresh");
+    end
+    if (probe_on && (probe_acts[0] < 10 || prea_checked < 10)) begin
+      fail($sformatf(
+           "%0d probe ACTs before the stop, %0d PREAs checked", probe_acts[0], prea_checked));
+    end
+    if (switch_mode == 1 && late_used != 1)
+      fail($sformatf("%0d late slots, expected 1", late_used));
+    if (switch_mode == 2 && (episodes_checked != 1 || first_rfm[0] < 0 || first_rfm[1] < 0)) begin
+      fail("episode raised at the switch to demand mode not served");
+    end
     if (prd_check) begin
-      if (late_seen != 0) fail($sformatf("%0d late scheduled commands", late_seen));
+      if (late_seen != late_used) fail($sformatf("%0d late scheduled commands", late_seen));
       if (sched_seen < 20) fail($sformatf("only %0d scheduled commands", sched_seen));
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (sched_grid[r].size() > 4) fail($sformatf("rank %0d scheduled commands missing", r));
@@ -1220,6 +1500,29 @@ module tb_hz_refresh;
     $display("INFO %s: ticks %0d ref %0d/%0d rfm %0d/%0d episodes %0d follow-on %0d", test_name,
              ticks, ref_units[0], ref_units[1], rfm_total[0], rfm_total[1], episodes_checked,
              followon_checked);
+    if (probe_on)
+      $display(
+          "INFO %s: probe ACTs %0d before and %0d after the stop, %0d PREAs checked",
+          test_name,
+          probe_acts[0],
+          probe_acts[1],
+          prea_checked
+      );
+    if (drain_check)
+      $display(
+          "INFO %s: %0d columns to opened rows under a refresh hold, %0d forced closes",
+          test_name,
+          hold_cols,
+          forced_waste
+      );
+    if (switch_mode != 0)
+      $display(
+          "INFO %s: first RFM %0d / %0d cycles after ALERT, %0d late slots",
+          test_name,
+          first_delay[0],
+          first_delay[1],
+          late_seen
+      );
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s %0d errors", test_name, errors);
     $finish;
