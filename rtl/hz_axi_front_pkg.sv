@@ -25,9 +25,11 @@ package hz_axi_front_pkg;
   // An AR slot is counted full for o_rd_domain_full when this many or fewer are free
   localparam int AR_FREE_MARGIN = 2;
 
-  // Writes accepted but not yet answered on B
+  // Writes accepted but not yet answered on B. Every write status bit is set
+  // while fewer than AW_FULL_SLOTS of them are free.
   localparam int AW_DEPTH = 8;
   localparam int AW_CNT_W = $clog2(AW_DEPTH + 1);
+  localparam int AW_FULL_SLOTS = 3;
 
   // R output queue, deep enough to cover select and RAM read at full rate
   localparam int R_OUT_DEPTH = 4;

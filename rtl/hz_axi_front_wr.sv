@@ -87,6 +87,8 @@ module hz_axi_front_wr
   logic                         aw_reserve;
   aw_entry_t                    aw_push_entry;
   logic      [    AW_CNT_W-1:0] outstanding_r;
+  logic      [    AW_CNT_W-1:0] outstanding_nxt;
+  logic                         aw_slots_low;
   logic                         stream_active_r;
 
   // W beats against the oldest AW
@@ -312,7 +314,7 @@ module hz_axi_front_wr
       queued_r         <= queued_nxt;
       reserved_total_r <= reserved_total_nxt;
       queued_total_r   <= queued_total_nxt;
-      outstanding_r    <= outstanding_r + AW_CNT_W'(aw_accept) - AW_CNT_W'(b_pop);
+      outstanding_r    <= outstanding_nxt;
 
       if (aw_accept && aw_long && !aw_error) begin
         stream_active_r <= 1'b1;
@@ -321,10 +323,18 @@ module hz_axi_front_wr
       end
 
       for (int d = 0; d < NUM_DOMAINS; d++) begin
-        domain_full_r[d] <= (dom_free_nxt[d] < i_wr_full_margin) || i_dom_at_budget[d];
+        domain_full_r[d] <= (dom_free_nxt[d] < i_wr_full_margin) || i_dom_at_budget[d] ||
+                            aw_slots_low;
       end
     end
   end
+
+  // AW slots are shared by every domain, so each bit is set while fewer
+  // slots are free than the status promises: the AW presented after a clear
+  // bit plus the two that any domains may take in the cycles the registered
+  // bit and the regulator lag behind.
+  assign outstanding_nxt  = outstanding_r + AW_CNT_W'(aw_accept) - AW_CNT_W'(b_pop);
+  assign aw_slots_low     = (int'(outstanding_nxt) > AW_DEPTH - AW_FULL_SLOTS);
 
   assign o_wr_domain_full = domain_full_r;
 

@@ -14,6 +14,8 @@ module tb_hz_axi_front;
   localparam int NUM_IDS = 256;
   localparam int DRAIN_LIMIT = 40000;
   localparam longint MEM_LIMIT = 64'h4_0000_0000;
+  localparam int AW_SLOTS = 8;  // AWs held from acceptance to B
+  localparam int AW_FULL_FREE = 3;  // write status set below this many free
 
   typedef struct {
     int     id;
@@ -257,6 +259,7 @@ module tb_hz_axi_front;
   int b_ready_count;
 
   int ar_slots_used[NUM_DOMAINS];
+  int aw_slots_used;
   int wr_reserved[NUM_DOMAINS];
   int wr_queued[NUM_DOMAINS];
   int wr_reserved_total;
@@ -445,6 +448,7 @@ module tb_hz_axi_front;
     aw_q.delete();
     w_bursts.delete();
     w_beat = 0;
+    aw_slots_used = 0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       rd_enq_exp[d].delete();
       ar_slots_used[d] = 0;
@@ -563,6 +567,7 @@ module tb_hz_axi_front;
       end
       if (awvalid && awready) begin
         aw_accepted(aw_cur);
+        aw_slots_used++;
       end
 
       // W beat
@@ -757,6 +762,7 @@ module tb_hz_axi_front;
 
       // B response
       if (bvalid && bready) begin
+        aw_slots_used--;
         if (b_exp_id.size() == 0) begin
           fail("unexpected B");
         end else begin
@@ -782,7 +788,8 @@ module tb_hz_axi_front;
     // Next cycle's flags, from the counts after this cycle
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       exp_rd_full[d] = ar_slots_used[d] >= AR_SLOTS_PER_DOMAIN - 2;
-      exp_wr_full[d] = (wr_free_allow(d) < int'(ctrl.wr_full_margin)) || dom_at_budget[d];
+      exp_wr_full[d] = (wr_free_allow(d) < int'(ctrl.wr_full_margin)) || dom_at_budget[d] ||
+                       (AW_SLOTS - aw_slots_used < AW_FULL_FREE);
     end
     full_known = rst_n;
 
