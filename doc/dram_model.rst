@@ -105,6 +105,9 @@ Rule                     Checked condition
 ``refresh pull-in``      refreshes issued ahead, limit plus one
 ``refresh mode``         REFsb in all-bank mode, or REFab in same-bank mode
 ``ALERT RFM``            the first RFMab after ``ALERT_n`` falls is in cycle ``fall + 63`` or earlier
+``ALERT RFM rank``       the first RFMab of each rank after ``ALERT_n`` falls is in cycle
+                         ``fall + 63`` or earlier, or within two cycles after a refresh of the
+                         rank ends (4.3)
 ``tABO_ACT``             no ACT after cycle ``fall + 63`` until ``ALERT_n`` is released
 ======================== ===========================================================================
 
@@ -139,7 +142,7 @@ Rule           Spacing
 ``tWRRD_dr``   WR to RD, other rank
 ``tRFC1``      REFab to any command of the rank
 ``tRFCsb``     REFsb to ACT, REFab, REFsb or RFMab touching its bank set
-``tRREFD``     REFsb to REFsb of another bank set of the rank
+``tRREFD``     REFsb to REFsb or ACT of another bank set of the rank
 ``tRFM``       RFMab to any command of the rank
 ============== =============================================================================
 
@@ -164,6 +167,18 @@ first cycle in which it is low. An ALERT that rises again on the other rank whil
 already low adds no new bound. An episode that overlaps a controller reset is reported in the
 summary and is not checked, because the controller starts serving it only after its post-reset
 quiet time.
+
+The same bound is checked for each rank, because the controller sends RFMab to both ranks in
+every episode. A rank's first RFMab after the fall is due in cycle ``fall + 63``. A REFab or REFsb
+of that rank that ends after the fall moves the rank's limit to two cycles after the first cycle
+that starts at or after the end of its tRFC1 or tRFCsb. This covers the two cases that the
+specification exempts, a REFab in progress when the ALERT is detected and the refresh unit of a
+forced-refresh claim. The model cannot tell a forced refresh from an unforced one, so it accepts
+the extension for any refresh of the rank. That no unforced refresh starts after detection is
+checked by the maintenance tests of the top-level testbench, not by the model. The limit after a
+REFab in progress is one cycle looser in the model than in the specification. A rank that is
+still owed its RFMab when the wire falls again keeps the earlier limit. A waiver given for a fall,
+or a controller reset, lifts the limit of both ranks for that fall.
 
 5 Configuration
 ===============
@@ -216,23 +231,29 @@ Function                                        Use
 ``make unit-tb_dram`` builds ``dv/unit/tb_dram`` and runs every test on seed 7. Each timing rule
 is run twice on one command sequence, once with the rule set to the spacing in the sequence
 (``rule_<rule>_ok``, no violation) and once with the rule one nCK longer (``rule_<rule>_bad``,
-exactly one violation of that rule). The other tests are listed below.
+exactly one violation of that rule). The other tests are listed below. The ALERT tests send rank 1
+its RFMab one cycle after rank 0's, as the controller serves both ranks in every episode.
 
-===================== ===========================================================================
-Test                  Expected result
-===================== ===========================================================================
-``state_*``           one ``bank state`` violation each
-``legal_mix``         every command type, streams at tCCD_S, rank switches, no violation
-``legal_random``      600 random reads and writes with masks, data checked, no violation
-``data``              initial pattern, masked writes and read back, ``PHY_RDLAT`` of 2 and 3
-``wrdata_late``       two ``wrdata`` violations (missing, then unexpected)
-``rddata_en_*``       two or one ``rddata_en`` violations
-``refresh_*``         legal all-bank and same-bank grids, and one case per refresh rule
-``alert_th64``        ALERT at the 64th ACT, released by one RFM
-``alert_th128``       ALERT at the 128th ACT, released by the second RFM, ACT at ``fall + 63``
-``alert_end``         four RFMs, released at the end of the 195 ns service time
-``alert_late_rfm``    one ``ALERT RFM`` violation
-``alert_act_window``  one ``tABO_ACT`` violation
-``abo_delay``         second ALERT only after three activations
-``reset_keeps_state`` open bank and ALERT kept across a controller reset, late RFM not reported
-===================== ===========================================================================
+========================= ==========================================================================
+Test                      Expected result
+========================= ==========================================================================
+``state_*``               one ``bank state`` violation each
+``legal_mix``             every command type, streams at tCCD_S, rank switches, no violation
+``legal_random``          600 random reads and writes with masks, data checked, no violation
+``data``                  initial pattern, masked writes and read back, ``PHY_RDLAT`` of 2 and 3
+``wrdata_late``           two ``wrdata`` violations (missing, then unexpected)
+``rddata_en_*``           two or one ``rddata_en`` violations
+``refresh_*``             legal all-bank and same-bank grids, and one case per refresh rule
+``alert_th64``            ALERT at the 64th ACT, released by one RFM
+``alert_th128``           ALERT at the 128th ACT, released by the second RFM, ACT at ``fall + 63``
+``alert_end``             four RFMs, released at the end of the 195 ns service time
+``alert_late_rfm``        one ``ALERT RFM`` violation, and one ``ALERT RFM rank`` violation per rank
+``alert_rank_ok``         rank 1 takes its first RFMab in cycle ``fall + 63``, no violation
+``alert_rank_late``       rank 1 one cycle later, one ``ALERT RFM rank`` violation
+``alert_rank_refab``      REFab on rank 1 three cycles before the fall, its RFMab two cycles after
+                          the refresh ends, no violation
+``alert_rank_refab_late`` as above one cycle later, one ``ALERT RFM rank`` violation
+``alert_act_window``      one ``tABO_ACT`` violation
+``abo_delay``             second ALERT only after three activations
+``reset_keeps_state``     open bank and ALERT kept across a controller reset, late RFM not reported
+========================= ==========================================================================

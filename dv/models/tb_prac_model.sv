@@ -39,6 +39,17 @@ class tb_prac_model;
   bit          waived;
 
   // ===========================================================================
+  // First RFMab of each rank after a fall
+  // ===========================================================================
+  bit          rank_due       [  NUM_RANKS];
+  bit          rank_waived    [  NUM_RANKS];
+  longint      rank_fall      [  NUM_RANKS];
+  longint      ref_cycle      [  NUM_RANKS];
+  longint      ref_end_nck    [  NUM_RANKS];
+  int          rank_worst     [  NUM_RANKS];
+  int unsigned rank_checks;
+
+  // ===========================================================================
   // Statistics
   // ===========================================================================
   int unsigned falls;
@@ -65,8 +76,15 @@ class tb_prac_model;
     falls          = 0;
     waived_falls   = 0;
     act_total      = 0;
+    rank_checks    = 0;
     foreach (act_by_domain[d]) act_by_domain[d] = 0;
     for (int r = 0; r < NUM_RANKS; r++) begin
+      rank_due[r]       = 0;
+      rank_waived[r]    = 0;
+      rank_fall[r]      = 0;
+      ref_cycle[r]      = -1;
+      ref_end_nck[r]    = -1;
+      rank_worst[r]     = -1;
       over_threshold[r] = 0;
       asserted[r]       = 0;
       rfm_received[r]   = 0;
@@ -153,6 +171,21 @@ class tb_prac_model;
       end
     end
 
+    if (rank_due[c.rank]) begin
+      rank_due[c.rank] = 0;
+      if (!rank_waived[c.rank]) begin
+        rank_checks++;
+        if (int'(c.cycle - rank_fall[c.rank]) > rank_worst[c.rank]) begin
+          rank_worst[c.rank] = int'(c.cycle - rank_fall[c.rank]);
+        end
+        if (c.cycle > rank_deadline(c.rank)) begin
+          log.violation("ALERT RFM rank", cmd_text(c), $sformatf(
+                        "ALERT_n low since cycle %0d", rank_fall[c.rank]), $sformatf(
+                        "rank RFMab due by cycle %0d", rank_deadline(c.rank)));
+        end
+      end
+    end
+
     if (asserted[c.rank] && !release_wait[c.rank]) begin
       rfm_received[c.rank]++;
       if (rfm_received[c.rank] >= rfm_needed) begin
@@ -191,6 +224,29 @@ class tb_prac_model;
   endfunction
 
   // ===========================================================================
+  // REFab and REFsb
+  // ===========================================================================
+  // A refresh of the rank moves that rank's bound to two cycles after the
+  // refresh ends (a REFab inside tRFC1 at the fall, or the unit of a forced
+  // refresh claim). The model cannot tell a forced refresh from another, so
+  // every refresh of the rank is accepted here.
+  function void refresh(dram_cmd_t c, int t_rfc);
+    ref_cycle[c.rank]   = c.cycle;
+    ref_end_nck[c.rank] = c.nck + t_rfc;
+  endfunction
+
+  function longint rank_deadline(int rank);
+    longint bound;
+    longint ref_end;
+    bound = rank_fall[rank] + ABO_WINDOW;
+    if (ref_end_nck[rank] >= 0 && ref_end_nck[rank] > rank_fall[rank] * NCK_PER_CYCLE) begin
+      ref_end = (ref_end_nck[rank] + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE + REF_EXEMPT_CYCLES;
+      if (ref_end > bound) bound = ref_end;
+    end
+    return bound;
+  endfunction
+
+  // ===========================================================================
   // End of cycle
   // ===========================================================================
   function void step(longint cycle, bit in_reset);
@@ -208,6 +264,13 @@ class tb_prac_model;
       rfm_seen = 0;
       rfm_late = 0;
       waived   = 0;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (!rank_due[r] || rank_waived[r]) begin
+          rank_due[r]    = 1;
+          rank_waived[r] = 0;
+          rank_fall[r]   = fall_cycle;
+        end
+      end
     end
     wire_low = low;
 
@@ -221,6 +284,18 @@ class tb_prac_model;
       log.violation("ALERT RFM", "no RFMab", $sformatf("ALERT_n low since cycle %0d", fall_cycle),
                     $sformatf("%0d cycles without RFMab", ABO_WINDOW + 1));
       rfm_late = 1;
+    end
+
+    // Per rank, a waiver or a reset covers the fall it was given for
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (!rank_due[r]) continue;
+      if ((waived && rank_fall[r] == fall_cycle) || in_reset) rank_waived[r] = 1;
+      if (!rank_waived[r] && cycle >= rank_deadline(r)) begin
+        log.violation("ALERT RFM rank", $sformatf("no RFMab to rank %0d", r), $sformatf(
+                      "ALERT_n low since cycle %0d", rank_fall[r]), $sformatf(
+                      "rank RFMab due by cycle %0d", rank_deadline(r)));
+        rank_waived[r] = 1;
+      end
     end
   endfunction
 

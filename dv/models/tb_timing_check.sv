@@ -181,6 +181,9 @@ class tb_timing_check;
     spacing_from(c, pre_cmd[bank], pre_nck[bank], t_rp, "tRP");
     spacing(c, act_cmd[bank], t_rc, "tRC");
     spacing(c, refsb_cmd[bank], t_rfcsb, "tRFCsb");
+    if (refsb_last[c.rank].valid && refsb_last[c.rank].ba != c.ba) begin
+      spacing(c, refsb_last[c.rank], t_rrefd, "tRREFD");
+    end
 
     // Activate spacing
     spacing(c, act_bg[c.rank][c.bg], t_rrd_l, "tRRD_L");

@@ -8,7 +8,7 @@ results="$2"
 seed=7
 
 rules="tRCD tRP tRAS tRC tRRD_L tRRD_S tFAW tCCD_S tCCD_L tCCD_L_WR tWR tRTP tRTW \
-tWTR_L tWTR_S tRDRD_dr tWRWR_dr tRDWR_dr tWRRD_dr tRFC1 tRFCsb tRREFD tRFM RDA WRA RDA_tRAS \
+tWTR_L tWTR_S tRDRD_dr tWRWR_dr tRDWR_dr tWRRD_dr tRFC1 tRFCsb tRREFD tRREFD_act tRFM RDA WRA RDA_tRAS \
 DQ_overlap tRTRS PREA PREsb CA_overlap slot trace column row_range"
 
 # Test name and extra plusargs
@@ -28,6 +28,7 @@ tests+=(
   "alert_end +DRAM_RFM_NEEDED=4 +DRAM_RELEASE=END +DRAM_TRFM_NS=195"
   "alert_late_rfm" "alert_act_window +DRAM_RFM_NEEDED=2"
   "abo_delay +DRAM_ABO_DELAY=3" "reset_keeps_state"
+  "alert_rank_ok" "alert_rank_late" "alert_rank_refab" "alert_rank_refab_late"
 )
 
 for entry in "${tests[@]}"; do

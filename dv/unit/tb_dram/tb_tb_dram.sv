@@ -319,6 +319,7 @@ module tb_tb_dram;
     if (key == "DQ_overlap") rule = "DQ overlap";
     if (key == "CA_overlap") rule = "CA overlap";
     if (key == "row_range") rule = "row range";
+    if (key == "tRREFD_act") rule = "tRREFD";
     base = cyc;
     if (bad) expect_err[rule] = 1;
     case (key)
@@ -541,6 +542,18 @@ module tb_tb_dram;
         maint(CMD_REFSB, 0, 0);
         at(3);
         maint(CMD_REFSB, 0, 1);
+      end
+      "tRREFD_act": begin
+        tim.t_rrefd = bad ? 25 : 24;
+        apply_timing();
+        at(0);
+        maint(CMD_REFSB, 0, 2);
+        at(3);
+        act(0, 5, 1, 9);
+        at(4);
+        act(1, 5, 3, 9);
+        at(6);
+        act(0, 7, 3, 9);
       end
       "tRFM": begin
         tim.t_rfm = bad ? 985 : 984;
@@ -967,6 +980,13 @@ module tb_tb_dram;
     needed    = (name == "alert_th128" || name == "alert_act_window") ? 2 :
                 (name == "alert_end") ? 4 : 1;
 
+    // Rank 1 takes its RFM next to rank 0's. A short tRFM lets it take the ACT at the end of
+    // the window.
+    if (needed > 1) begin
+      tim.t_rfm = 300;
+      apply_timing();
+    end
+
     // Counts up to the threshold leave ALERT_n high
     hammer(0, 2, 1, 40, threshold - 1);
     if (fall_cycles.size() != 0) fail("ALERT_n fell below the threshold");
@@ -990,6 +1010,8 @@ module tb_tb_dram;
     base = first_rfm;
     at(0);
     maint(CMD_RFMAB, 0);
+    at(1);
+    maint(CMD_RFMAB, 1);
     if (name == "alert_act_window") begin
       expect_err["tABO_ACT"] = 1;
       base = fall;
@@ -1000,7 +1022,10 @@ module tb_tb_dram;
       at(ABO_WINDOW);
       act(1, 0, 0, 3);
     end
-    if (name == "alert_late_rfm") expect_err["ALERT RFM"] = 1;
+    if (name == "alert_late_rfm") begin
+      expect_err["ALERT RFM"] = 1;
+      expect_err["ALERT RFM rank"] = 2;
+    end
 
     // Remaining RFMs tRFM apart
     for (int i = 1; i < needed; i++) begin
@@ -1029,7 +1054,7 @@ module tb_tb_dram;
 
     check_falls(1);
     u_dram.get_rfm_cycles(rfm_list);
-    if (rfm_list.size() != needed) fail($sformatf("%0d RFMs recorded", rfm_list.size()));
+    if (rfm_list.size() != needed + 1) fail($sformatf("%0d RFMs recorded", rfm_list.size()));
     if (u_dram.max_row_count() != threshold) fail("peak row count differs from the threshold");
     if (u_dram.act_count(1) != threshold) fail("ACT count of domain 1 differs");
   endtask
@@ -1048,6 +1073,7 @@ module tb_tb_dram;
     maint(CMD_RFMAB, 0);
     rfm_cycle = cyc;
     at(1);
+    maint(CMD_RFMAB, 1);
     at(124);
     if (rise_cycles.size() != 1) fail("ALERT_n not released after the RFM");
     if (u_dram.row_count(0, 5, 0, 10) != 0) fail("highest row not mitigated");
@@ -1061,9 +1087,55 @@ module tb_tb_dram;
     if (u_dram.max_row_count() != 66) fail("peak row count differs");
     base = cyc;
     maint(CMD_RFMAB, 0);
+    at(1);
+    maint(CMD_RFMAB, 1);
     at(130);
     check_falls(2);
-    if (u_dram.rfm_count() != 2) fail("RFM count differs");
+    if (u_dram.rfm_count() != 4) fail("RFM count differs");
+  endtask
+
+  // First RFMab of each rank: 63 cycles, or two cycles after a refresh of the rank ends
+  task automatic alert_rank_test(string name);
+    longint fall;
+    longint ref_cycle;
+    bit     with_ref;
+
+    with_ref = (name == "alert_rank_refab" || name == "alert_rank_refab_late");
+    hammer(0, 2, 1, 40, 63);
+    base = cyc;
+    ref_cycle = cyc;
+    if (with_ref) maint(CMD_REFAB, 1);
+    at(2);
+    act(0, 2, 1, 40);
+    at(4);
+    check_falls(1);
+    fall = fall_cycles[0];
+    base = fall;
+    at(14);
+    pre(0, 2, 1);
+    at(21);
+    maint(CMD_RFMAB, 0);
+    case (name)
+      "alert_rank_ok": begin
+        at(ABO_WINDOW);
+        maint(CMD_RFMAB, 1);
+      end
+      "alert_rank_late": begin
+        expect_err["ALERT RFM rank"] = 1;
+        at(ABO_WINDOW + 1);
+        maint(CMD_RFMAB, 1);
+      end
+      "alert_rank_refab", "alert_rank_refab_late": begin
+        // REFab of 826 nCK in cycle x at phase 4 ends in cycle x + 104
+        base = ref_cycle;
+        at(104 + REF_EXEMPT_CYCLES + ((name == "alert_rank_refab_late") ? 1 : 0));
+        maint(CMD_RFMAB, 1);
+        if (name == "alert_rank_refab_late") expect_err["ALERT RFM rank"] = 1;
+      end
+      default: fail($sformatf("unknown ALERT rank test %s", name));
+    endcase
+    base = fall;
+    at(300);
   endtask
 
   // An open bank and a pending ALERT survive a controller reset, and the episode gets no bound
@@ -1239,6 +1311,8 @@ module tb_tb_dram;
       reset_test();
     end else if (test_name == "abo_delay") begin
       abo_delay_test();
+    end else if (test_name.substr(0, 10) == "alert_rank_") begin
+      alert_rank_test(test_name);
     end else if (test_name.substr(0, 5) == "alert_") begin
       alert_test(test_name);
     end else if (test_name.substr(0, 3) == "data") begin
