@@ -9,7 +9,8 @@ Maintenance is split between two units. ``hz_refresh`` owns the refresh-interval
 grid, the refresh policy, the periodic activation cap and one maintenance
 sequencer per rank (``hz_refresh_seq``, instantiated twice). ``hz_prac``
 synchronizes ALERT_n, runs the ALERT back-off (ABO) episodes, keeps the
-attribution and the activation budgets, and generates the periodic RFM grid.
+attribution, the activation budgets and the periodic quotas, and generates the
+periodic RFM grid.
 Every maintenance command goes through slot 1 at ROW_PHASE.
 
 A sequencer serves one job at a time: the post-reset precharge, a demand RFM
@@ -193,7 +194,7 @@ counts every cycle, and stops at the first RFMab on the issued bus. An immediate
 assertion and a concurrent assertion check that it never exceeds 63. Episodes
 that start within the post-reset quiet time, and stop bounds above 34, are
 exempt. The monitor also starts, at 1, in the cycle after a periodic hold
-becomes a demand episode (section 6.3).
+becomes a demand episode (section 6.4).
 
 3.3 Episode timeline
 --------------------
@@ -320,7 +321,7 @@ Both zero                              Domain of the newest ACT of the window, o
 =====================================  =============================================
 
 A follow-on episode keeps the charged domain of the episode it follows, and so
-does a periodic hold that becomes a demand episode (section 6.3).
+does a periodic hold that becomes a demand episode (section 6.4).
 
 The tables follow the Misra-Gries rule with two counters. Let n be the number
 of ACTs that a bank receives after an RFMab of its rank, and c the count that
@@ -353,17 +354,23 @@ Counts for the 1024 (domain, bank) pairs sit in a 128 x 64 ``hz_ram_1r1w``. A
 word holds the eight counts of one bank for the eight domains that share domain
 bit 3, so word index = {domain[3], bank} and lane = domain[2:0]. Valid bits per
 pair live in flops and are cleared at ``i_interval_start``. Each ACT is a
-read-modify-write: the word is read in the ACT's bus cycle, written back in the
-next, and the new count is available one cycle later. Two updates of one word
-are to one bank, so tRC apart, and an assertion checks that they are never in
-consecutive cycles.
+read-modify-write: the word is read in the cycle after the ACT's bus cycle and
+written back in the cycle after that. Two updates of one word are to one bank,
+so tRC apart, and an assertion checks that they are never in consecutive
+cycles.
 
-An ACT in the cycle of ``i_interval_start`` counts in the new interval. An ACT
-in the two cycles before it is dropped from both intervals. When a pair's count
-reaches its domain's budget (0 means no budget), its bit in ``o_at_budget`` is
-set and ``o_throttle_set_*`` names the pair for one cycle, three cycles after
-the ACT was on the bus. ``o_dom_at_budget[d]`` is set in the same cycle for any
-pair of domain d at budget. All are cleared at the next boundary.
+An ACT on the bus in cycle t counts in the interval that holds cycle t + 2, the
+cycle of its write. The ACTs of the last two cycles before a boundary therefore
+count in the new interval, and the count of every pair is exact in every
+interval. When a pair's count reaches its domain's budget (0 means no budget),
+its bit in ``o_at_budget`` is set and ``o_throttle_set_*`` names the pair for
+one cycle, four cycles after the ACT was on the bus. The count is compared with
+the budget in force in the cycle after the write, so an ACT that counts in a
+new interval meets the budget applied at its boundary. ``o_dom_at_budget[d]``
+is set in the same cycle for any pair of domain d at budget. Periodic quotas
+and phases never set it (section 6.3). All are cleared at the next boundary, and a pair that
+reached its budget with a write in the cycle before a boundary is not
+throttled in the new interval.
 
 The recommended budget is 16 activations per bank per interval. With it, a domain that hammers one
 row with single reads at threshold 64 and 350 ns RFM service leaves the other three domains 0.905
@@ -438,7 +445,82 @@ ALERT threshold   Largest cap K     K x H(N)
 128               10                116.7
 ================  ================  ================================
 
-6.3 ALERT and mode changes
+6.3 Quotas and rotation
+-----------------------
+
+The cap is divided into per-domain quotas that are never lent. Each rank has
+its own RFM periods on the grid. ``hz_prac_periodic`` pulses
+``o_period_start[r]`` in every slot cycle of rank r, in either mode: cycle
+e + k x P for rank 0 (k = 1, 2, ...) and e + floor(P / 2) + k x P for rank 1
+(k = 0, 1, ...). This is the cycle in which ``o_prd_slot[r]`` pulses when the
+slot is armed, three cycles before the scheduled RFMab is on the bus. While
+ENABLE is 0 every cycle restarts both ranks.
+
+``hz_prac_quota`` counts the ACTs of every (domain, bank) pair in a second
+128 x 64 ``hz_ram_1r1w`` with the organisation and pipeline of the budget
+counts (section 4.3). The valid bits of a rank's pairs are cleared at each
+start of its period, so an ACT on the bus in cycle t counts in the period that
+holds cycle t + 2. At each start the rank also takes, for the new period:
+
+* the live QUOTA of every domain,
+* the active flag, set when periodic mode is live,
+* the period number, which is the number of starts since enable (the period
+  that begins at enable is period 0), modulo the live ROT_LEN.
+
+A domain is off phase in the rank when its PHASE differs from that number.
+The unit keeps the period number modulo every length from 1 to 8, one 3-bit
+counter each, so a new ROT_LEN gives the period number since enable modulo the
+new length with no divider. The count of a pair is compared with the rank's
+quota one cycle after its write, and a pair that reaches it is marked at quota
+until the next start of its rank. The quota test and the counts run in both
+modes, so the quota a domain sees depends only on its own ACTs and the grid.
+
+The outputs to the queue are given below for a start of rank r in cycle B and an
+ACT in cycle t.
+
+=========================  ==============================================================
+Output                     Behaviour
+=========================  ==============================================================
+``o_quota_clear[r]``       Pulses in cycle B when periodic mode is live or the ending
+                           period was active, in every cycle while ENABLE is 0 in
+                           periodic mode, and in the first cycle of demand mode for an
+                           active rank
+``o_at_quota``             Bit {domain, bank} set from cycle t + 4 for the ACT that
+                           reaches the quota. The bits of rank r read as zero in every
+                           cycle with ``o_quota_clear[r]``
+``o_quota_set_*``          Names the pair in cycle t + 4 for one cycle. It is suppressed
+                           in a cycle with ``o_quota_clear`` of its rank, when the clear
+                           wins
+``o_off_phase``            Bit r x 16 + d, level, holds the state of the period from
+                           cycle B + 1 on
+``o_evt_quota_over``       See below
+=========================  ==============================================================
+
+All of them are zero in demand mode, apart from the clear pulse in its first
+cycle. Quota rules start for a rank at its first start after periodic mode
+takes effect, because the counts of the period already in progress were not
+taken under quota rules, and end at once when demand mode takes effect. In the
+periodic grid no ACT reaches a rank between its quiet window and the end of
+tRFM after the slot, so the two-cycle offset of the counts never splits a
+burst of ACTs between two periods.
+
+``o_dom_at_budget`` carries budget state only. At the reset quota of 1 a
+domain reaches its quota in some bank with its first ACT of each period, and
+with a rotation length above 1 it is off phase in one rank for most of the
+time. Counting either would hold ``o_wr_domain_full`` for most of every period
+and stop the domain's writes to open rows and to banks below quota. The front
+end therefore treats a domain at quota like any other domain when it decides
+on a long write burst, and the queue decides whether the burst's exemption
+covers quota and phase throttling.
+
+``hz_prac_quota_check`` sums, for each phase p below the live ROT_LEN, the live
+QUOTA of the enabled domains whose PHASE is p, four domains per partial sum in
+the first stage and the totals and the compare against ACT_CAP in the second.
+``o_evt_quota_over`` is high in every cycle whose live setting of two cycles
+before has a phase over a nonzero ACT_CAP, so STATUS QUOTA_OVER is set four
+cycles after an apply or a PRD_CFG write that leads to such a setting.
+
+6.4 ALERT and mode changes
 --------------------------
 
 An ALERT in periodic mode starts a periodic hold in s = f + 3, which pulses
@@ -501,6 +583,9 @@ Field                   Register            Use
 ``prd_period``          PRD_PERIOD[15:0]    RFM period P in cycles, at least 4
 ``prd_quiet``           PRD_CFG[7:0]        Quiet window, at least 24
 ``prd_act_cap``         PRD_CFG[15:8]       Activation cap K per bank
+``prd_rot_len``         PRD_ROT[3:0]        Rotation length in periods, 1 to 8
+``prd_quota``           DOM_PRD[7:0]        Quota per bank and period, at least 1
+``prd_phase``           DOM_PRD[18:16]      Rotation phase of the domain
 ======================  ==================  ===========================================
 
 8 Verification
@@ -535,6 +620,8 @@ t_periodic_alert           ALERT in periodic mode, no RFM off the grid
 t_periodic_quiet           Quiet window of 24 with WR-only traffic
 t_periodic_switch          Demand to periodic at a boundary, grid unchanged
 t_budget_word(_short)      One domain activating all 64 banks back to back, budgets exact
+t_budget_edge              ACTs of one pair from three cycles before to one after each
+                           boundary, with a budget of 2, throttle cycles exact
 t_attr(_periodic)          ALERT, stall and RFM attribution against a model of the tables
 t_attr_warmup              30,000 cycles of victim ACTs with no ALERT, then a hammer, charged
                            to the attacker
@@ -545,6 +632,10 @@ t_mode_demand              Periodic hold turned into a demand episode, switch af
 t_mode_periodic            Demand episode across a switch to periodic mode, follow-on as a
                            periodic hold with ALERT_n held low
 t_grid                     RFM grid, quiet window and mode latch across mode changes
+t_quota                    Random ACTs of four domains on eight banks with quota, phase,
+                           rotation length, cap and enable changes in mid-traffic, mode
+                           changes and one disable; every quota output and the over flag
+                           checked in every cycle against a model of section 6.3
 =========================  ===================================================================
 
 9 Limitations
