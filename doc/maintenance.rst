@@ -625,8 +625,9 @@ t_budget_edge              ACTs of one pair from three cycles before to one afte
 t_attr(_periodic)          ALERT, stall and RFM attribution against a model of the tables
 t_attr_warmup              30,000 cycles of victim ACTs with no ALERT, then a hammer, charged
                            to the attacker
-t_evt_timing               Cycle of every event of section 4.1 and the charged domain at the
-                           edges of the s - 4 cut, stop bounds 16 and 0
+t_evt_timing               Cycle of every event of section 4.1, ACTs at f - 1 and f for the
+                           charged domain and at f + 2 and f + 3 for the window, stop bounds
+                           16 and 0
 t_mode_demand              Periodic hold turned into a demand episode, switch after and inside
                            the stop bound, first RFM within 63 cycles
 t_mode_periodic            Demand episode across a switch to periodic mode, follow-on as a
