@@ -155,13 +155,27 @@ Port                       Dir    Width  Description
 ``i_alert_n``              in     1      DDR5 ALERT_n of both ranks, asynchronous, active low
 ``o_rd_domain_full``       out    16     The domain has two or fewer free AR slots
 ``o_wr_domain_full``       out    16     The domain's free write allowance is below
-                                         ``WR_FULL_MARGIN``, or one of its (domain, bank)
-                                         pairs is at its activation budget
+                                         ``WR_FULL_MARGIN``, one of its (domain, bank) pairs is
+                                         at its activation budget, or fewer than three of the
+                                         eight AW slots (3.4) are free
 =========================  =====  =====  ======================================================
 
-Both status vectors are registered. An upstream regulator that withholds the requests of a domain
-whose bit is set never finds AWREADY or ARREADY held by that domain. A request presented in the
-cycle after a bit was set is still taken.
+Both status vectors are registered and show the state left by the transfers up to the previous
+cycle. An upstream regulator that withholds the requests of a domain whose bit is set never finds
+ARREADY or AWREADY held by that domain. The promise allows for a regulator that decides one cycle
+ahead: a request presented in cycle ``c`` is taken in cycle ``c`` when its domain's bit was clear in
+cycle ``c - 2``, so a request presented in the cycle after its bit was set is still taken.
+
+Three AW cases are outside the promise, because the status cannot show them:
+
+* an AW whose beats, added to those of the domain's AWs accepted in cycles ``c - 2`` and
+  ``c - 1``, exceed ``WR_FULL_MARGIN``,
+* an AW that finds fewer free write queue entries than its beats, because the entries are shared
+  by all domains and other domains hold them (3.4),
+* a good AW presented while a burst longer than the write cap streams (3.4).
+
+A regulator that keeps the write caps of the enabled domains within the 32 write queue entries and
+sends bursts of at most ``WR_FULL_MARGIN`` beats meets only the third case.
 
 3 AXI4 behaviour
 ================
@@ -229,9 +243,14 @@ write allowance (``WR_CAP`` minus its queued and reserved write entries) and the
 entries cover the burst. WREADY then waits only for the AW. A burst longer than the domain's write
 cap, or longer than the 32 entries of the write queue, is accepted only when the domain has no
 queued or reserved writes and none of its (domain, bank) pairs is at budget. It streams through the
-write queue, WREADY following the free entries, and is exempt from activation throttling until its
-last W beat is accepted. While it streams no other AW is accepted unless it is an error burst,
-because a burst reserved behind the stream could otherwise take every entry that the stream needs.
+write queue, WREADY following the free entries, and its entries are exempt from the activation
+budget until its last W beat is accepted. The exemption does not cover the periodic quota and the
+rotation phase (3.5), which bound the activations per bank between scheduled RFMs. While it streams
+no other AW is accepted unless it is an error burst, because a burst reserved behind the stream
+could otherwise take every entry that the stream needs.
+
+An accepted AW holds one of eight AW slots until its B handshake, and an AW that finds all eight in
+use waits.
 
 A read beat leaves its read queue entry once its data has left the read data buffer for the R
 output stage, which holds up to four beats.
@@ -260,6 +279,40 @@ Two reads to one block                                     Performed in queue or
 A write is performed with its byte strobes, so bytes that it masks keep their earlier value. The
 architecture allows two reads of one block to pass each other, but this design keeps them in queue
 order, which the table above states.
+
+Throttled requests and their dependants
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A queued request that needs an ACT is held (throttled) while its own (domain, bank) pair is at its
+activation budget, while the pair is at its periodic quota, or while its domain is outside its
+rotation phase in the request's rank. Each cause is cleared on its own, so a quota clear at a
+scheduled RFM leaves a budget throttle in force until the refresh-interval boundary. A request
+whose row is open in its bank needs no ACT and is never held. A held request never becomes
+starving.
+
+A held request with a dependant activates on the dependant's pair instead, so that another
+domain's request ordered behind it by same-block order does not wait for the held domain. The
+rule is exact:
+
+* The dependant of a request is the first later request to the same 64-byte block from another
+  domain, counted in queue order (a write ahead of a read that enters in the same cycle), that
+  enters while the request's column command has not issued. Error reads are never dependants.
+  Every such request is ordered behind the request, directly or through requests between them.
+* The dependant is fixed when it enters. Later requests to the block are not considered, even
+  when the dependant's own pair is held.
+* While the request is held and the dependant's pair is held by none of the three causes, the
+  request is not held. Its PRE and ACT carry the dependant's domain in the trace field, and the ACT
+  counts against the dependant's (domain, bank) pair and in the dependant's ``ACT`` counter. The
+  dependant's exemption as part of a long write burst does not count.
+* While the dependant's pair is held as well, the request stays held until either pair is
+  released.
+* The arrangement ends when the request's column command issues. The dependant's same-block
+  link is satisfied by the column command of the request it names, as for every link.
+
+A request that is not held always activates on its own pair, so domains gain no ACTs beyond their
+own budgets by sharing blocks. A request's starvation threshold also never expires later than that
+of any later request to its block, so that the dependant's starvation bound covers the service of
+the requests ahead of it.
 
 4 Command interface
 ===================

@@ -122,14 +122,24 @@ module hz_req_queue
   logic        [RQ_DEPTH-1:0] rq_tail_clear;
   logic        [WQ_DEPTH-1:0] wq_tail_clear;
   logic        [WQ_DEPTH-1:0] wq_urgent_set;
+  logic        [RQ_DEPTH-1:0] rq_rd_match;
+  logic        [RQ_DEPTH-1:0] rq_wr_match;
+  logic        [WQ_DEPTH-1:0] wq_rd_match;
+  logic        [WQ_DEPTH-1:0] wq_wr_match;
+  logic        [RQ_DEPTH-1:0] rq_follow_rd;
+  logic        [RQ_DEPTH-1:0] rq_follow_wr;
+  logic        [WQ_DEPTH-1:0] wq_follow_rd;
+  logic        [WQ_DEPTH-1:0] wq_follow_wr;
 
   // New entry state
   bank_idx_t                  query_bank     [  NUM_QUERY];
   logic        [   ROW_W-1:0] query_row      [  NUM_QUERY];
   logic                       query_hit      [  NUM_QUERY];
   logic                       query_miss     [  NUM_QUERY];
-  logic                       rd_throttle;
-  logic                       wr_throttle;
+  throttle_t                  rd_throttle;
+  throttle_t                  wr_throttle;
+  newcomer_t                  rd_new;
+  newcomer_t                  wr_new;
   logic                       wr_exempt;
   logic        [  WAIT_W-1:0] rd_wait;
   logic        [  WAIT_W-1:0] wr_wait;
@@ -216,8 +226,6 @@ module hz_req_queue
                         i_issued0.slot.trace, i_issued1.slot.col, i_issued1.slot.phase,
                         i_issued1.slot.trace, i_issued1.from_queue, i_issued1.is_write,
                    i_issued1.entry});
-    unused_bus = unused_bus ^ (^{i_at_quota, i_quota_set_valid, i_quota_set_domain,
-                                 i_quota_set_bank, i_quota_clear, i_off_phase});
   end
 
   assign col_on_bus = i_issued0.slot.valid && is_col_cmd(
@@ -275,6 +283,10 @@ module hz_req_queue
       .o_wr_link      (wr_link),
       .o_wr_tail      (wr_tail),
       .o_wr_urgent    (wr_urgent),
+      .o_rq_rd_match  (rq_rd_match),
+      .o_rq_wr_match  (rq_wr_match),
+      .o_wq_rd_match  (wq_rd_match),
+      .o_wq_wr_match  (wq_wr_match),
       .o_rq_tail_clear(rq_tail_clear),
       .o_wq_tail_clear(wq_tail_clear),
       .o_wq_urgent_set(wq_urgent_set)
@@ -305,16 +317,27 @@ module hz_req_queue
   // Throttle and starvation of new entries
   // ===========================================================================
 
-  // The at-budget vector is indexed {domain, bank}. A set broadcast in the
-  // enqueue cycle is bypassed because the vector may show it a cycle later.
-  assign rd_throttle = !i_interval_start &&
-                       (i_at_budget[{i_rd_enq_domain, rd_bank}] ||
-                        (i_throttle_set_valid && (i_throttle_set_domain == i_rd_enq_domain) &&
-                         (i_throttle_set_bank == rd_bank)));
-  assign wr_throttle = !i_interval_start &&
-                       (i_at_budget[{i_wr_enq_domain, wr_bank}] ||
-                        (i_throttle_set_valid && (i_throttle_set_domain == i_wr_enq_domain) &&
-                         (i_throttle_set_bank == wr_bank)));
+  // The at-budget and at-quota vectors are indexed {domain, bank} and the
+  // off-phase vector {rank, domain}. A set broadcast in the enqueue cycle is
+  // bypassed because the vectors may show it a cycle later, and it belongs to
+  // the new period even in the cycle of the boundary clear.
+  assign rd_throttle.budget = (i_throttle_set_valid && (i_throttle_set_domain == i_rd_enq_domain) &&
+                               (i_throttle_set_bank == rd_bank)) ||
+                              (!i_interval_start && i_at_budget[{i_rd_enq_domain, rd_bank}]);
+  assign wr_throttle.budget = (i_throttle_set_valid && (i_throttle_set_domain == i_wr_enq_domain) &&
+                               (i_throttle_set_bank == wr_bank)) ||
+                              (!i_interval_start && i_at_budget[{i_wr_enq_domain, wr_bank}]);
+  assign rd_throttle.quota  = (i_quota_set_valid && (i_quota_set_domain == i_rd_enq_domain) &&
+                               (i_quota_set_bank == rd_bank)) ||
+                              (!i_quota_clear[rd_addr.rank] &&
+                               i_at_quota[{i_rd_enq_domain, rd_bank}]);
+  assign wr_throttle.quota  = (i_quota_set_valid && (i_quota_set_domain == i_wr_enq_domain) &&
+                               (i_quota_set_bank == wr_bank)) ||
+                              (!i_quota_clear[wr_addr.rank] &&
+                               i_at_quota[{i_wr_enq_domain, wr_bank}]);
+  assign rd_throttle.off = i_off_phase[{rd_addr.rank, i_rd_enq_domain}];
+  assign wr_throttle.off = i_off_phase[{wr_addr.rank, i_wr_enq_domain}];
+
   assign wr_exempt = i_wr_enq_exempt && !i_wr_exempt_clear;
 
   // Wait budget in 16-cycle ticks. Two extra ticks keep the first tick's
@@ -331,6 +354,24 @@ module hz_req_queue
   end
 
   assign tick = (tick_count_r == '1);
+
+  // ===========================================================================
+  // Entries behind older entries of their block
+  // ===========================================================================
+  assign rd_new.domain = i_rd_enq_domain;
+  assign rd_new.throttle = rd_throttle;
+  assign rd_new.wait_ticks = rd_wait;
+  assign wr_new.domain = i_wr_enq_domain;
+  assign wr_new.throttle = wr_throttle;
+  assign wr_new.wait_ticks = wr_wait;
+
+  // A read and a write of one block entering together are ordered write
+  // first, so the new write entry sees the read behind it.
+  assign rq_follow_rd = {RQ_DEPTH{rd_ordered}} & rq_rd_match & rq_pending;
+  assign rq_follow_wr = {RQ_DEPTH{wr_fire}} & rq_wr_match & rq_pending;
+  assign wq_follow_rd = ({WQ_DEPTH{rd_ordered}} & wq_rd_match & wq_pending) |
+                        (wr_urgent ? wq_alloc : '0);
+  assign wq_follow_wr = {WQ_DEPTH{wr_fire}} & wq_wr_match & wq_pending;
 
   // ===========================================================================
   // Read entries
@@ -351,6 +392,10 @@ module hz_req_queue
         .i_alloc_throttle     (rd_throttle),
         .i_alloc_urgent       (1'b0),
         .i_alloc_wait         (rd_wait),
+        .i_follow_wr          (rq_follow_wr[e]),
+        .i_wr_new             (wr_new),
+        .i_follow_rd          (rq_follow_rd[e]),
+        .i_rd_new             (rd_new),
         .i_free               (rq_free[e]),
         .i_col_issue          (rq_issuing[e]),
         .i_col_done           (col_done),
@@ -364,6 +409,11 @@ module hz_req_queue
         .i_throttle_set_domain(i_throttle_set_domain),
         .i_throttle_set_bank  (i_throttle_set_bank),
         .i_interval_start     (i_interval_start),
+        .i_quota_set_valid    (i_quota_set_valid),
+        .i_quota_set_domain   (i_quota_set_domain),
+        .i_quota_set_bank     (i_quota_set_bank),
+        .i_quota_clear        (i_quota_clear),
+        .i_off_phase          (i_off_phase),
         .i_exempt_clear       (1'b0),
         .i_tick               (tick),
         .o_entry              (rq_entry[e]),
@@ -395,6 +445,10 @@ module hz_req_queue
         .i_alloc_throttle     (wr_throttle),
         .i_alloc_urgent       (wr_urgent),
         .i_alloc_wait         (wr_wait),
+        .i_follow_wr          (wq_follow_wr[e]),
+        .i_wr_new             (wr_new),
+        .i_follow_rd          (wq_follow_rd[e]),
+        .i_rd_new             (rd_new),
         .i_free               (wq_free[e]),
         .i_col_issue          (wq_issuing[e]),
         .i_col_done           (col_done),
@@ -408,6 +462,11 @@ module hz_req_queue
         .i_throttle_set_domain(i_throttle_set_domain),
         .i_throttle_set_bank  (i_throttle_set_bank),
         .i_interval_start     (i_interval_start),
+        .i_quota_set_valid    (i_quota_set_valid),
+        .i_quota_set_domain   (i_quota_set_domain),
+        .i_quota_set_bank     (i_quota_set_bank),
+        .i_quota_clear        (i_quota_clear),
+        .i_off_phase          (i_off_phase),
         .i_exempt_clear       (i_wr_exempt_clear),
         .i_tick               (tick),
         .o_entry              (wq_entry[e]),

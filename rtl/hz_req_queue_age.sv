@@ -37,16 +37,10 @@ module hz_req_queue_age #(
 
   assign alloc_hot = i_alloc ? (DEPTH'(1'b1) << i_alloc_entry) : '0;
 
-  always_comb begin
-    upper_nxt = upper_r;
-    for (int i = 0; i < DEPTH; i++) begin
-      for (int j = i + 1; j < DEPTH; j++) begin
-        if (alloc_hot[i]) begin
-          upper_nxt[pair_index(i, j)] = 1'b1;
-        end else if (alloc_hot[j]) begin
-          upper_nxt[pair_index(i, j)] = 1'b0;
-        end
-      end
+  for (genvar i = 0; i < DEPTH; i++) begin : g_row
+    for (genvar j = i + 1; j < DEPTH; j++) begin : g_col
+      localparam int PAIR = pair_index(i, j);
+      assign upper_nxt[PAIR] = alloc_hot[i] || (!alloc_hot[j] && upper_r[PAIR]);
     end
   end
 
@@ -61,16 +55,14 @@ module hz_req_queue_age #(
   // ===========================================================================
   // Full matrix
   // ===========================================================================
-  always_comb begin
-    for (int i = 0; i < DEPTH; i++) begin
-      for (int j = 0; j < DEPTH; j++) begin
-        if (j > i) begin
-          o_older[i][j] = i_valid[i] && i_valid[j] && upper_r[pair_index(i, j)];
-        end else if (j < i) begin
-          o_older[i][j] = i_valid[i] && i_valid[j] && !upper_r[pair_index(j, i)];
-        end else begin
-          o_older[i][j] = 1'b0;
-        end
+  for (genvar i = 0; i < DEPTH; i++) begin : g_older
+    for (genvar j = 0; j < DEPTH; j++) begin : g_bit
+      if (j > i) begin : g_upper
+        assign o_older[i][j] = i_valid[i] && i_valid[j] && upper_r[pair_index(i, j)];
+      end else if (j < i) begin : g_lower
+        assign o_older[i][j] = i_valid[i] && i_valid[j] && !upper_r[pair_index(j, i)];
+      end else begin : g_self
+        assign o_older[i][j] = 1'b0;
       end
     end
   end

@@ -19,9 +19,15 @@ module hz_req_queue_entry
     input link_t                    i_alloc_link,
     input logic                     i_alloc_row_hit,
     input logic                     i_alloc_row_miss,
-    input logic                     i_alloc_throttle,
+    input throttle_t                i_alloc_throttle,
     input logic                     i_alloc_urgent,
     input logic        [WAIT_W-1:0] i_alloc_wait,
+
+    // New entries of the same block, behind this one
+    input logic      i_follow_wr,
+    input newcomer_t i_wr_new,
+    input logic      i_follow_rd,
+    input newcomer_t i_rd_new,
 
     // Release and column issue
     input logic  i_free,
@@ -39,12 +45,17 @@ module hz_req_queue_entry
     input logic       [ROW_W-1:0] i_act_row,
 
     // Throttle and starvation
-    input logic      i_throttle_set_valid,
-    input domain_t   i_throttle_set_domain,
-    input bank_idx_t i_throttle_set_bank,
-    input logic      i_interval_start,
-    input logic      i_exempt_clear,
-    input logic      i_tick,
+    input logic                                  i_throttle_set_valid,
+    input domain_t                               i_throttle_set_domain,
+    input bank_idx_t                             i_throttle_set_bank,
+    input logic                                  i_interval_start,
+    input logic                                  i_quota_set_valid,
+    input domain_t                               i_quota_set_domain,
+    input bank_idx_t                             i_quota_set_bank,
+    input logic      [            NUM_RANKS-1:0] i_quota_clear,
+    input logic      [NUM_RANKS*NUM_DOMAINS-1:0] i_off_phase,
+    input logic                                  i_exempt_clear,
+    input logic                                  i_tick,
 
     output entry_t                  o_entry,
     output logic                    o_valid,
@@ -64,7 +75,7 @@ module hz_req_queue_entry
   link_t                    link_r;
   logic                     row_hit_r;
   logic                     row_miss_r;
-  logic                     throttle_r;
+  throttle_t                throttle_r;
   logic                     exempt_r;
   logic                     urgent_r;
   logic        [WAIT_W-1:0] wait_r;
@@ -79,18 +90,37 @@ module hz_req_queue_entry
   link_t                    link_nxt;
   logic                     row_hit_nxt;
   logic                     row_miss_nxt;
-  logic                     throttle_nxt;
+  throttle_t                throttle_nxt;
   logic                     exempt_nxt;
   logic                     urgent_nxt;
   logic        [WAIT_W-1:0] wait_nxt;
   logic                     starving_nxt;
 
+  // Dependant of another domain and its pair's throttle
+  logic                     dep_valid_r;
+  domain_t                  dep_domain_r;
+  throttle_t                dep_throttle_r;
+  logic                     dep_valid_nxt;
+  domain_t                  dep_domain_nxt;
+  throttle_t                dep_throttle_nxt;
+
+  // Registered view for the scheduler
+  logic                     blocked_r;
+  domain_t                  charge_r;
+  logic                     blocked_nxt;
+  domain_t                  charge_nxt;
+  logic                     own_held;
+  logic                     dep_open;
+
   bank_idx_t                bank;
+  logic        [RANK_W-1:0] rank;
   row_effect_t              effect;
   logic                     link_done;
-  logic                     throttle_hit;
+  logic                     dep_wr;
+  logic                     dep_rd;
 
   assign bank = {addr_r.rank, addr_r.bg, addr_r.ba};
+  assign rank = addr_r.rank;
   assign effect = row_effect(i_row_event, bank);
 
   // ===========================================================================
@@ -104,41 +134,72 @@ module hz_req_queue_entry
       link_r, i_wr_release
   );
 
-  assign throttle_hit = i_throttle_set_valid &&
-                        (i_throttle_set_domain == domain_r) &&
-                        (i_throttle_set_bank == bank);
+  // A new write is older than a new read of the same cycle
+  assign dep_wr = i_follow_wr && (i_wr_new.domain != domain_r);
+  assign dep_rd = i_follow_rd && (i_rd_new.domain != domain_r);
+
+  // A pair's throttle causes after this cycle's broadcasts. A set in the
+  // cycle of its clear is the new period's own and survives it.
+  function automatic throttle_t throttle_update(throttle_t current, domain_t domain);
+    throttle_t next;
+    next = current;
+    if (i_throttle_set_valid && (i_throttle_set_domain == domain) &&
+        (i_throttle_set_bank == bank)) begin
+      next.budget = 1'b1;
+    end else if (i_interval_start) begin
+      next.budget = 1'b0;
+    end
+    if (i_quota_set_valid && (i_quota_set_domain == domain) && (i_quota_set_bank == bank)) begin
+      next.quota = 1'b1;
+    end else if (i_quota_clear[rank]) begin
+      next.quota = 1'b0;
+    end
+    next.off = i_off_phase[{rank, domain}];
+    return next;
+  endfunction
 
   // ===========================================================================
   // Next state
   // ===========================================================================
   always_comb begin
-    valid_nxt    = valid_r;
-    pending_nxt  = pending_r;
-    addr_nxt     = addr_r;
-    domain_nxt   = domain_r;
-    gen_nxt      = gen_r;
-    tail_nxt     = tail_r;
-    link_nxt     = link_r;
-    row_hit_nxt  = row_hit_r;
-    row_miss_nxt = row_miss_r;
-    throttle_nxt = throttle_r;
-    exempt_nxt   = exempt_r;
-    urgent_nxt   = urgent_r;
-    wait_nxt     = wait_r;
+    valid_nxt        = valid_r;
+    pending_nxt      = pending_r;
+    addr_nxt         = addr_r;
+    domain_nxt       = domain_r;
+    gen_nxt          = gen_r;
+    tail_nxt         = tail_r;
+    link_nxt         = link_r;
+    row_hit_nxt      = row_hit_r;
+    row_miss_nxt     = row_miss_r;
+    throttle_nxt     = throttle_r;
+    exempt_nxt       = exempt_r;
+    urgent_nxt       = urgent_r;
+    wait_nxt         = wait_r;
+    dep_valid_nxt    = dep_valid_r;
+    dep_domain_nxt   = dep_domain_r;
+    dep_throttle_nxt = dep_throttle_r;
 
     if (i_alloc) begin
-      valid_nxt    = 1'b1;
-      pending_nxt  = !i_alloc_err;
-      addr_nxt     = i_alloc_addr;
-      domain_nxt   = i_alloc_domain;
-      tail_nxt     = i_alloc_tail;
-      link_nxt     = i_alloc_link;
-      row_hit_nxt  = i_alloc_row_hit;
-      row_miss_nxt = i_alloc_row_miss;
-      throttle_nxt = i_alloc_throttle;
-      exempt_nxt   = i_alloc_exempt;
-      urgent_nxt   = i_alloc_urgent;
-      wait_nxt     = i_alloc_wait;
+      valid_nxt        = 1'b1;
+      pending_nxt      = !i_alloc_err;
+      addr_nxt         = i_alloc_addr;
+      domain_nxt       = i_alloc_domain;
+      tail_nxt         = i_alloc_tail;
+      link_nxt         = i_alloc_link;
+      row_hit_nxt      = i_alloc_row_hit;
+      row_miss_nxt     = i_alloc_row_miss;
+      throttle_nxt     = i_alloc_throttle;
+      exempt_nxt       = i_alloc_exempt;
+      urgent_nxt       = i_alloc_urgent;
+      wait_nxt         = i_alloc_wait;
+
+      // Only a read of the same cycle can be behind a new entry
+      dep_valid_nxt    = i_follow_rd && (i_rd_new.domain != i_alloc_domain);
+      dep_domain_nxt   = i_rd_new.domain;
+      dep_throttle_nxt = i_rd_new.throttle;
+      if (i_follow_rd && (i_rd_new.wait_ticks < wait_nxt)) begin
+        wait_nxt = i_rd_new.wait_ticks;
+      end
     end else begin
       // Release
       if (i_free) begin
@@ -173,23 +234,42 @@ module hz_req_queue_entry
         row_miss_nxt = 1'b0;
       end
 
-      // Throttle, a new interval wins over a same-cycle set
-      if (i_interval_start) begin
-        throttle_nxt = 1'b0;
-      end else if (throttle_hit) begin
-        throttle_nxt = 1'b1;
-      end
+      // Throttle of the own pair and of the dependant's pair
+      throttle_nxt     = throttle_update(throttle_r, domain_r);
+      dep_throttle_nxt = throttle_update(dep_throttle_r, dep_domain_r);
       if (i_exempt_clear) begin
         exempt_nxt = 1'b0;
       end
 
-      // Wait in ticks
+      // First entry of another domain to join the block behind this one
+      if (pending_r && !dep_valid_r && (dep_wr || dep_rd)) begin
+        dep_valid_nxt    = 1'b1;
+        dep_domain_nxt   = dep_wr ? i_wr_new.domain : i_rd_new.domain;
+        dep_throttle_nxt = dep_wr ? i_wr_new.throttle : i_rd_new.throttle;
+      end
+      if (i_free) begin
+        dep_valid_nxt = 1'b0;
+      end
+
+      // Wait in ticks, never longer than that of a newer entry behind it
       if (i_tick && (wait_r != '0)) begin
         wait_nxt = wait_r - 1'b1;
       end
+      if (i_follow_wr && (i_wr_new.wait_ticks < wait_nxt)) begin
+        wait_nxt = i_wr_new.wait_ticks;
+      end
+      if (i_follow_rd && (i_rd_new.wait_ticks < wait_nxt)) begin
+        wait_nxt = i_rd_new.wait_ticks;
+      end
     end
 
-    starving_nxt = pending_nxt && !(throttle_nxt && !exempt_nxt) && (wait_nxt == '0);
+    // A held entry activates on the budget of its dependant while that
+    // domain's pair is free, and its row commands are charged there.
+    own_held     = (throttle_nxt.budget && !exempt_nxt) || throttle_nxt.quota || throttle_nxt.off;
+    dep_open     = dep_valid_nxt && !(|dep_throttle_nxt);
+    blocked_nxt  = own_held && !dep_open;
+    charge_nxt   = (own_held && dep_open) ? dep_domain_nxt : domain_nxt;
+    starving_nxt = pending_nxt && !blocked_nxt && (wait_nxt == '0);
   end
 
   // ===========================================================================
@@ -197,35 +277,45 @@ module hz_req_queue_entry
   // ===========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r    <= 1'b0;
-      pending_r  <= 1'b0;
-      addr_r     <= '0;
-      domain_r   <= '0;
-      gen_r      <= '0;
-      tail_r     <= 1'b0;
-      link_r     <= '0;
-      row_hit_r  <= 1'b0;
-      row_miss_r <= 1'b0;
-      throttle_r <= 1'b0;
-      exempt_r   <= 1'b0;
-      urgent_r   <= 1'b0;
-      wait_r     <= '0;
-      starving_r <= 1'b0;
+      valid_r        <= 1'b0;
+      pending_r      <= 1'b0;
+      addr_r         <= '0;
+      domain_r       <= '0;
+      gen_r          <= '0;
+      tail_r         <= 1'b0;
+      link_r         <= '0;
+      row_hit_r      <= 1'b0;
+      row_miss_r     <= 1'b0;
+      throttle_r     <= '0;
+      exempt_r       <= 1'b0;
+      urgent_r       <= 1'b0;
+      wait_r         <= '0;
+      starving_r     <= 1'b0;
+      dep_valid_r    <= 1'b0;
+      dep_domain_r   <= '0;
+      dep_throttle_r <= '0;
+      blocked_r      <= 1'b0;
+      charge_r       <= '0;
     end else begin
-      valid_r    <= valid_nxt;
-      pending_r  <= pending_nxt;
-      addr_r     <= addr_nxt;
-      domain_r   <= domain_nxt;
-      gen_r      <= gen_nxt;
-      tail_r     <= tail_nxt;
-      link_r     <= link_nxt;
-      row_hit_r  <= row_hit_nxt;
-      row_miss_r <= row_miss_nxt;
-      throttle_r <= throttle_nxt;
-      exempt_r   <= exempt_nxt;
-      urgent_r   <= urgent_nxt;
-      wait_r     <= wait_nxt;
-      starving_r <= starving_nxt;
+      valid_r        <= valid_nxt;
+      pending_r      <= pending_nxt;
+      addr_r         <= addr_nxt;
+      domain_r       <= domain_nxt;
+      gen_r          <= gen_nxt;
+      tail_r         <= tail_nxt;
+      link_r         <= link_nxt;
+      row_hit_r      <= row_hit_nxt;
+      row_miss_r     <= row_miss_nxt;
+      throttle_r     <= throttle_nxt;
+      exempt_r       <= exempt_nxt;
+      urgent_r       <= urgent_nxt;
+      wait_r         <= wait_nxt;
+      starving_r     <= starving_nxt;
+      dep_valid_r    <= dep_valid_nxt;
+      dep_domain_r   <= dep_domain_nxt;
+      dep_throttle_r <= dep_throttle_nxt;
+      blocked_r      <= blocked_nxt;
+      charge_r       <= charge_nxt;
     end
   end
 
@@ -234,14 +324,14 @@ module hz_req_queue_entry
   // ===========================================================================
   assign o_entry.pending  = pending_r;
   assign o_entry.domain   = domain_r;
-  assign o_entry.charge   = domain_r;
+  assign o_entry.charge   = charge_r;
   assign o_entry.bank     = bank;
   assign o_entry.row      = addr_r.row;
   assign o_entry.col      = addr_r.col;
   assign o_entry.row_hit  = row_hit_r;
   assign o_entry.row_miss = row_miss_r;
   assign o_entry.order_ok = !link_r.valid;
-  assign o_entry.throttle = throttle_r && !exempt_r;
+  assign o_entry.throttle = blocked_r;
   assign o_entry.urgent   = urgent_r;
   assign o_entry.starving = starving_r;
 
@@ -276,6 +366,16 @@ module hz_req_queue_entry
   a_starving_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                         starving_r |-> pending_r && !o_entry.throttle);
+
+  // Another domain is charged only by a held entry with a free dependant
+  a_charge_borrowed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                         (charge_r != domain_r) |->
+                                         dep_valid_r && (dep_domain_r == charge_r) &&
+                                         !(|dep_throttle_r) && !blocked_r);
+  a_dep_other_domain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                          dep_valid_r |-> (dep_domain_r != domain_r));
 `endif
 
 endmodule

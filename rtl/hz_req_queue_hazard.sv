@@ -37,6 +37,12 @@ module hz_req_queue_hazard
     output logic  o_wr_tail,
     output logic  o_wr_urgent,
 
+    // Queued entries of each new entry's block
+    output logic [RQ_DEPTH-1:0] o_rq_rd_match,
+    output logic [RQ_DEPTH-1:0] o_rq_wr_match,
+    output logic [WQ_DEPTH-1:0] o_wq_rd_match,
+    output logic [WQ_DEPTH-1:0] o_wq_wr_match,
+
     // Updates of the queued entries
     output logic [RQ_DEPTH-1:0] o_rq_tail_clear,
     output logic [WQ_DEPTH-1:0] o_wq_tail_clear,
@@ -69,7 +75,12 @@ module hz_req_queue_hazard
     assign wr_match_wq[e] = i_wq_valid[e] && (i_wq_addr[e] == i_wr_addr);
   end
 
-  assign rd_after_wr  = i_rd_enq && i_wr_enq && (i_rd_addr == i_wr_addr);
+  assign rd_after_wr = i_rd_enq && i_wr_enq && (i_rd_addr == i_wr_addr);
+
+  assign o_rq_rd_match = rd_match_rq;
+  assign o_rq_wr_match = wr_match_rq;
+  assign o_wq_rd_match = rd_match_wq;
+  assign o_wq_wr_match = wr_match_wq;
 
   // ===========================================================================
   // Predecessor selection
@@ -81,10 +92,10 @@ module hz_req_queue_hazard
   assign rq_open_tail = i_rq_tail & i_rq_pending & ~i_rq_issuing;
   assign wq_open_tail = i_wq_tail & i_wq_pending & ~i_wq_issuing;
 
-  assign rd_pred_rq   = rd_match_rq & rq_open_tail;
-  assign rd_pred_wq   = rd_match_wq & wq_open_tail;
-  assign wr_pred_rq   = wr_match_rq & rq_open_tail;
-  assign wr_pred_wq   = wr_match_wq & wq_open_tail;
+  assign rd_pred_rq = rd_match_rq & rq_open_tail;
+  assign rd_pred_wq = rd_match_wq & wq_open_tail;
+  assign wr_pred_rq = wr_match_rq & rq_open_tail;
+  assign wr_pred_wq = wr_match_wq & wq_open_tail;
 
   function automatic link_t encode_link(logic [RQ_DEPTH-1:0] pred_rq, logic [WQ_DEPTH-1:0] pred_wq,
                                         logic [GEN_W-1:0] rq_gen[RQ_DEPTH],

@@ -26,6 +26,24 @@ package hz_req_queue_pkg;
   localparam int WAIT_W = CYC_W - TICK_W + 1;
 
   // ===========================================================================
+  // Activation throttle
+  // ===========================================================================
+
+  // Causes are kept apart because each has its own clear
+  typedef struct packed {
+    logic budget;  // pair at its activation budget, cleared at the interval boundary
+    logic quota;   // pair at its periodic quota, cleared by its rank's scheduled RFM
+    logic off;     // domain outside its rotation phase in this rank
+  } throttle_t;
+
+  // A new entry as seen by the older entries of its block
+  typedef struct packed {
+    domain_t           domain;
+    throttle_t         throttle;
+    logic [WAIT_W-1:0] wait_ticks;
+  } newcomer_t;
+
+  // ===========================================================================
   // Hazard links and entry references
   // ===========================================================================
 

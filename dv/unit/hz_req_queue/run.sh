@@ -6,7 +6,7 @@ set -u
 binary=$1
 results=$2
 
-tests="links_raw links_war_waw links_same_cycle r5_reuse row_state throttle caps age starve random_mix reset_mid"
+tests="links_raw links_war_waw links_same_cycle r5_reuse row_state throttle quota borrow boundary caps age starve random_mix reset_mid"
 seeds="1 2"
 
 for test in $tests; do

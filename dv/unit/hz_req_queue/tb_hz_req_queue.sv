@@ -8,6 +8,7 @@ module tb_hz_req_queue;
 
   localparam int BLK_W = BLOCK_ADDR_W;
   localparam int PAIRS = NUM_DOMAINS * NUM_BANKS;
+  localparam int PHASES = NUM_RANKS * NUM_DOMAINS;
   localparam int TICK_SLACK = 33;
   localparam int MAX_ERRORS = 8;
 
@@ -47,6 +48,12 @@ module tb_hz_req_queue;
   domain_t                     throttle_set_domain;
   bank_idx_t                   throttle_set_bank;
   logic                        interval_start;
+  logic      [      PAIRS-1:0] at_quota;
+  logic                        quota_set_valid;
+  domain_t                     quota_set_domain;
+  bank_idx_t                   quota_set_bank;
+  logic      [  NUM_RANKS-1:0] quota_clear;
+  logic      [     PHASES-1:0] off_phase;
 
   entry_t                      rq_entry            [   RQ_DEPTH];
   entry_t                      wq_entry            [   WQ_DEPTH];
@@ -86,6 +93,12 @@ module tb_hz_req_queue;
       .i_throttle_set_domain(throttle_set_domain),
       .i_throttle_set_bank  (throttle_set_bank),
       .i_interval_start     (interval_start),
+      .i_at_quota           (at_quota),
+      .i_quota_set_valid    (quota_set_valid),
+      .i_quota_set_domain   (quota_set_domain),
+      .i_quota_set_bank     (quota_set_bank),
+      .i_quota_clear        (quota_clear),
+      .i_off_phase          (off_phase),
       .o_rq_entry           (rq_entry),
       .o_wq_entry           (wq_entry),
       .o_rq_older           (rq_older),
@@ -141,6 +154,9 @@ module tb_hz_req_queue;
     int               domain;
     longint           seq;
     longint           enq_cycle;
+    longint           deadline;
+    bit               dep_valid;
+    int               dep_domain;
   } model_entry_t;
 
   model_entry_t             rq_m        [ RQ_DEPTH];
@@ -148,6 +164,8 @@ module tb_hz_req_queue;
   bit                       bank_open_m [NUM_BANKS];
   int                       bank_row_m  [NUM_BANKS];
   logic         [PAIRS-1:0] at_budget_m;
+  logic         [PAIRS-1:0] at_quota_m;
+  logic         [PHASES-1:0] off_m;
   longint                   seq_count;
   longint                   cycle;
 
@@ -178,6 +196,12 @@ module tb_hz_req_queue;
     int               ts_d;
     int               ts_b;
     bit               interval;
+    bit               qs_v;
+    int               qs_d;
+    int               qs_b;
+    bit [1:0]         q_clear;
+    bit               off_v;
+    int               off_idx;
   } stim_t;
 
   stim_t st;
@@ -211,6 +235,8 @@ module tb_hz_req_queue;
       bank_row_m[b]  = 0;
     end
     at_budget_m = '0;
+    at_quota_m  = '0;
+    off_m       = '0;
   endfunction
 
   function automatic model_entry_t get_entry(bit is_write, int e);
@@ -280,8 +306,25 @@ module tb_hz_req_queue;
     return 1'b0;
   endfunction
 
+  // Throttle causes of one (domain, bank) pair, the budget one unless exempt
+  function automatic bit pair_held(int domain, int bank, bit exempt);
+    return (!exempt && at_budget_m[domain*NUM_BANKS+bank]) || at_quota_m[domain*NUM_BANKS+bank] ||
+        off_m[rank_of_bank(bank)*NUM_DOMAINS+domain];
+  endfunction
+
+  // A held entry activates on its dependant's pair while that pair is free
+  function automatic bit expect_borrow(model_entry_t m);
+    int bank;
+    bank = bank_of(m.addr);
+    return pair_held(m.domain, bank, m.exempt) && m.dep_valid && !pair_held(m.dep_domain, bank, 0);
+  endfunction
+
   function automatic bit expect_throttle(model_entry_t m);
-    return !m.exempt && at_budget_m[m.domain*NUM_BANKS+bank_of(m.addr)];
+    return pair_held(m.domain, bank_of(m.addr), m.exempt) && !expect_borrow(m);
+  endfunction
+
+  function automatic int expect_charge(model_entry_t m);
+    return expect_borrow(m) ? m.dep_domain : m.domain;
   endfunction
 
   // ===========================================================================
@@ -332,6 +375,9 @@ module tb_hz_req_queue;
     if (dut.throttle !== expect_throttle(m)) begin
       fail($sformatf("%s throttle %0b, expected %0b", name, dut.throttle, expect_throttle(m)));
     end
+    if (int'(dut.charge) != expect_charge(m)) begin
+      fail($sformatf("%s charge %0d, expected %0d", name, dut.charge, expect_charge(m)));
+    end
     if (exp_pending) begin
       if (dut.order_ok && required_wait(is_write, m)) begin
         fail($sformatf("%s order_ok while an older conflicting request waits", name));
@@ -345,7 +391,7 @@ module tb_hz_req_queue;
       fail($sformatf("%s urgent %0b, expected %0b", name, dut.urgent, is_write && expect_urgent(e)
            ));
     end
-    thr         = int'(dom_cfg[m.domain].starve);
+    thr         = int'(m.deadline - m.enq_cycle);
     wait_cycles = cycle - m.enq_cycle;
     if (dut.starving && (!exp_pending || expect_throttle(m) || (wait_cycles <= thr))) begin
       fail($sformatf(
@@ -509,6 +555,12 @@ module tb_hz_req_queue;
     throttle_set_bank   = bank_idx_t'(st.ts_b);
     interval_start      = st.interval;
     at_budget           = at_budget_m;
+    at_quota            = at_quota_m;
+    quota_set_valid     = st.qs_v;
+    quota_set_domain    = domain_t'(st.qs_d);
+    quota_set_bank      = bank_idx_t'(st.qs_b);
+    quota_clear         = st.q_clear;
+    off_phase           = off_m ^ (st.off_v ? (PHASES'(1) << st.off_idx) : '0);
     if (st.c_v) begin
       m = get_entry(st.c_w, st.c_e);
       issued0 = make_slot(
@@ -554,6 +606,29 @@ module tb_hz_req_queue;
     end
   endfunction
 
+  // Older pending entries of the new entry's block take it as a dependant if
+  // it is the first of another domain, and starve no later than it.
+  function automatic void note_entry(ref model_entry_t e, model_entry_t n);
+    if (e.valid && !e.err && !e.issued && (e.addr == n.addr) && (e.seq < n.seq)) begin
+      if (!e.dep_valid && (e.domain != n.domain)) begin
+        e.dep_valid  = 1'b1;
+        e.dep_domain = n.domain;
+      end
+      if (n.deadline < e.deadline) begin
+        e.deadline = n.deadline;
+      end
+    end
+  endfunction
+
+  function automatic void note_newcomer(model_entry_t n);
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      note_entry(rq_m[e], n);
+    end
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      note_entry(wq_m[e], n);
+    end
+  endfunction
+
   function automatic void model_update();
     if (st.wr_v) begin
       wq_m[taken_wr] = '{
@@ -564,9 +639,13 @@ module tb_hz_req_queue;
           addr: st.wr_a,
           domain: st.wr_d,
           seq: seq_count,
-          enq_cycle: cycle
+          enq_cycle: cycle,
+          deadline: cycle + longint'(dom_cfg[st.wr_d].starve),
+          dep_valid: 1'b0,
+          dep_domain: 0
       };
       seq_count++;
+      note_newcomer(wq_m[taken_wr]);
     end
     if (st.rd_v) begin
       rq_m[taken_rd] = '{
@@ -577,9 +656,15 @@ module tb_hz_req_queue;
           addr: st.rd_a,
           domain: st.rd_d,
           seq: seq_count,
-          enq_cycle: cycle
+          enq_cycle: cycle,
+          deadline: cycle + longint'(dom_cfg[st.rd_d].starve),
+          dep_valid: 1'b0,
+          dep_domain: 0
       };
       seq_count++;
+      if (!st.rd_err) begin
+        note_newcomer(rq_m[taken_rd]);
+      end
     end
     if (st.exempt_clear) begin
       for (int e = 0; e < WQ_DEPTH; e++) begin
@@ -612,10 +697,27 @@ module tb_hz_req_queue;
         close_matching(st.r_cmd, st.r_bank);
       end
     end
+    // A set in the cycle of its clear belongs to the new period
     if (st.interval) begin
       at_budget_m = '0;
-    end else if (st.ts_v) begin
+    end
+    if (st.ts_v) begin
       at_budget_m[st.ts_d*NUM_BANKS+st.ts_b] = 1'b1;
+    end
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (st.q_clear[r]) begin
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+          for (int b = 0; b < NUM_BANKS; b++) begin
+            if (rank_of_bank(b) == r) at_quota_m[d*NUM_BANKS+b] = 1'b0;
+          end
+        end
+      end
+    end
+    if (st.qs_v) begin
+      at_quota_m[st.qs_d*NUM_BANKS+st.qs_b] = 1'b1;
+    end
+    if (st.off_v) begin
+      off_m[st.off_idx] = !off_m[st.off_idx];
     end
   endfunction
 
@@ -638,6 +740,7 @@ module tb_hz_req_queue;
   int seen_throttle;
   int seen_hit;
   int seen_issue;
+  int seen_borrow;
 
   always @(negedge clk) begin
     cycle++;
@@ -649,12 +752,14 @@ module tb_hz_req_queue;
         seen_starving += int'(wq_entry[e].starving);
         seen_throttle += int'(wq_entry[e].throttle);
         seen_hit += int'(wq_entry[e].pending && wq_entry[e].row_hit);
+        seen_borrow += int'(wq_entry[e].pending && (wq_entry[e].charge != wq_entry[e].domain));
       end
       for (int e = 0; e < RQ_DEPTH; e++) begin
         seen_held += int'(rq_entry[e].pending && !rq_entry[e].order_ok);
         seen_starving += int'(rq_entry[e].starving);
         seen_throttle += int'(rq_entry[e].throttle);
         seen_hit += int'(rq_entry[e].pending && rq_entry[e].row_hit);
+        seen_borrow += int'(rq_entry[e].pending && (rq_entry[e].charge != rq_entry[e].domain));
       end
       seen_issue += int'(issued0.slot.valid);
     end
@@ -737,6 +842,8 @@ module tb_hz_req_queue;
   int pct_free;
   int pct_throttle;
   int pct_exempt;
+  int pct_quota;
+  int pct_off;
   int interval_len;
   int domains;
   bit honor_caps;
@@ -909,6 +1016,20 @@ module tb_hz_req_queue;
     end
     if ((interval_len > 0) && ((cycle % interval_len) == 0)) begin
       st.interval = 1'b1;
+    end
+
+    // Periodic quotas and phases
+    if ($urandom_range(99) < pct_quota) begin
+      st.qs_v = 1'b1;
+      st.qs_d = pick_domain();
+      st.qs_b = pool_bank[$urandom_range(3)];
+    end
+    if ($urandom_range(999) < 3 * pct_quota) begin
+      st.q_clear = 2'($urandom_range(1, 3));
+    end
+    if ($urandom_range(99) < pct_off) begin
+      st.off_v   = 1'b1;
+      st.off_idx = $urandom_range(NUM_RANKS - 1) * NUM_DOMAINS + pick_domain();
     end
   endfunction
 
@@ -1185,6 +1306,265 @@ module tb_hz_req_queue;
     drain(3000);
   endtask
 
+  // Periodic quota and rotation phase throttles beside the budget one
+  task automatic test_quota();
+    logic [BLK_W-1:0] addr_a;
+    logic [BLK_W-1:0] addr_c;
+    int               r_a;
+    int               r_b;
+    int               r_c;
+    int               w_a;
+    addr_a = make_addr(0, 0, 0, 16'h1, 0);
+    addr_c = make_addr(1, 0, 0, 16'h1, 0);
+
+    // At-quota bit at enqueue, and a broadcast set
+    at_quota_m[4*NUM_BANKS+BANK_A] = 1'b1;
+    enq_read(addr_a, 4, r_a);
+    expect_true(rq_entry[r_a].throttle, "entry missed the at-quota bit at enqueue");
+    enq_read(addr_c, 4, r_c);
+    expect_true(!rq_entry[r_c].throttle, "entry of the other rank took the quota bit");
+    st.qs_v = 1'b1;
+    st.qs_d = 4;
+    st.qs_b = BANK_C;
+    step();
+    expect_true(rq_entry[r_c].throttle, "quota set missed");
+
+    // A quota clear of rank 1 leaves rank 0 and the budget throttle alone
+    st.ts_v = 1'b1;
+    st.ts_d = 4;
+    st.ts_b = BANK_C;
+    step();
+    st.q_clear = 2'b10;
+    step();
+    expect_true(rq_entry[r_a].throttle, "quota clear of rank 1 cleared rank 0");
+    expect_true(rq_entry[r_c].throttle, "quota clear removed a budget throttle");
+    st.interval = 1'b1;
+    step();
+    expect_true(!rq_entry[r_c].throttle, "entry held after budget and quota cleared");
+
+    // Quota set in the cycle of the clear is the new period's
+    st.q_clear = 2'b01;
+    st.qs_v    = 1'b1;
+    st.qs_d    = 4;
+    st.qs_b    = BANK_A;
+    step();
+    expect_true(rq_entry[r_a].throttle, "quota set lost in the cycle of the clear");
+    st.q_clear = 2'b01;
+    step();
+    expect_true(!rq_entry[r_a].throttle, "quota clear missed");
+
+    // Outside the phase, at enqueue and as a level afterwards
+    st.off_v   = 1'b1;
+    st.off_idx = 0 * NUM_DOMAINS + 5;
+    st.wr_v    = 1'b1;
+    st.wr_a    = addr_a;
+    st.wr_d    = 5;
+    w_a        = int'(wr_enq_entry);
+    step();
+    expect_true(wq_entry[w_a].throttle, "write of an off-phase domain not throttled");
+    enq_read(make_addr(0, 1, 2, 16'h7, 1), 5, r_b);
+    expect_true(rq_entry[r_b].throttle, "read of an off-phase domain not throttled");
+    st.off_v   = 1'b1;
+    st.off_idx = 0 * NUM_DOMAINS + 5;
+    step();
+    expect_true(!wq_entry[w_a].throttle && !rq_entry[r_b].throttle, "phase start missed");
+
+    // Exemption covers the budget only
+    st.wr_v      = 1'b1;
+    st.wr_a      = addr_c;
+    st.wr_d      = 4;
+    st.wr_exempt = 1'b1;
+    st.qs_v      = 1'b1;
+    st.qs_d      = 4;
+    st.qs_b      = BANK_C;
+    w_a          = int'(wr_enq_entry);
+    step();
+    expect_true(wq_entry[w_a].throttle, "exempt write escaped its quota");
+    idle(2);
+
+    // Random traffic with every cause
+    pct_rd       = 30;
+    pct_wr       = 25;
+    pct_col      = 30;
+    pct_row      = 40;
+    pct_free     = 30;
+    pct_throttle = 6;
+    pct_quota    = 6;
+    pct_off      = 4;
+    pct_exempt   = 20;
+    interval_len = 300;
+    run_random(5000);
+    drain(3000);
+  endtask
+
+  // A held entry with a dependant of another domain activates on the
+  // dependant's pair, for a write followed by a read and the reverse
+  task automatic test_borrow();
+    logic [BLK_W-1:0] addr_x;
+    logic [BLK_W-1:0] addr_y;
+    int               w_a;
+    int               r_v;
+    int               r_a;
+    int               w_v;
+    int               r_w;
+    addr_x = make_addr(0, 0, 0, 16'h3, 1);
+    addr_y = make_addr(0, 1, 2, 16'h3, 2);
+    at_budget_m[2*NUM_BANKS+BANK_A] = 1'b1;
+    at_budget_m[2*NUM_BANKS+BANK_B] = 1'b1;
+
+    // Throttled write of domain 2, then domain 7 reads the block
+    enq_write(addr_x, 2, w_a);
+    expect_true(wq_entry[w_a].throttle, "write of an at-budget pair not throttled");
+    enq_read(addr_x, 7, r_v);
+    expect_true(!wq_entry[w_a].throttle, "write held although its dependant's pair is free");
+    expect_true(int'(wq_entry[w_a].charge) == 7, "write not charged to its dependant");
+    expect_true(!rq_entry[r_v].order_ok, "dependant read passed the write");
+
+    // The dependant's pair reaches its budget, then a new interval
+    st.ts_v = 1'b1;
+    st.ts_d = 7;
+    st.ts_b = BANK_A;
+    step();
+    expect_true(wq_entry[w_a].throttle && (int'(wq_entry[w_a].charge) == 2),
+                "write still borrows from a held pair");
+    st.interval = 1'b1;
+    step();
+    expect_true(!wq_entry[w_a].throttle && (int'(wq_entry[w_a].charge) == 2),
+                "write not on its own budget after the interval");
+    st.ts_v = 1'b1;
+    st.ts_d = 2;
+    st.ts_b = BANK_A;
+    step();
+    expect_true(!wq_entry[w_a].throttle && (int'(wq_entry[w_a].charge) == 7),
+                "write does not borrow again once its own pair is held");
+
+    // Activation and column, the link is satisfied and the read goes
+    row_cmd(CMD_ACT, BANK_A, 16'h3);
+    col_cmd(1'b1, w_a, 1'b0);
+    expect_true(rq_entry[r_v].order_ok, "dependant still held after the write issued");
+
+    // Throttled read of domain 2, then a write of domain 7 and one of 9
+    at_budget_m[2*NUM_BANKS+BANK_B] = 1'b1;
+    at_budget_m[7*NUM_BANKS+BANK_B] = 1'b1;
+    enq_read(addr_y, 2, r_a);
+    enq_write(addr_y, 2, r_w);
+    enq_write(addr_y, 7, w_v);
+    expect_true(rq_entry[r_a].throttle && (int'(rq_entry[r_a].charge) == 2),
+                "read borrowed from a held pair");
+    enq_write(addr_y, 9, w_v);
+    expect_true(rq_entry[r_a].throttle, "read took a later dependant than the first");
+    st.interval = 1'b1;
+    step();
+    expect_true(!rq_entry[r_a].throttle && !wq_entry[r_w].throttle, "interval did not clear");
+    st.ts_v = 1'b1;
+    st.ts_d = 2;
+    st.ts_b = BANK_B;
+    step();
+    expect_true(!rq_entry[r_a].throttle && (int'(rq_entry[r_a].charge) == 7),
+                "read does not borrow from its first dependant");
+    expect_true(!wq_entry[r_w].throttle && (int'(wq_entry[r_w].charge) == 7),
+                "same-domain entry between does not borrow");
+    row_cmd(CMD_ACT, BANK_B, 16'h3);
+    col_cmd(1'b0, r_a, 1'b0);
+    col_cmd(1'b1, r_w, 1'b0);
+    idle(2);
+
+    // Write and read of one block entering together
+    at_budget_m[3*NUM_BANKS+BANK_C] = 1'b1;
+    st.wr_v = 1'b1;
+    st.wr_a = make_addr(1, 0, 0, 16'h9, 3);
+    st.wr_d = 3;
+    st.rd_v = 1'b1;
+    st.rd_a = make_addr(1, 0, 0, 16'h9, 3);
+    st.rd_d = 11;
+    w_a     = int'(wr_enq_entry);
+    r_a     = int'(rd_enq_entry);
+    step();
+    expect_true(!wq_entry[w_a].throttle && (int'(wq_entry[w_a].charge) == 11),
+                "write does not borrow from a read of the same cycle");
+    idle(2);
+
+    // Random traffic over few blocks and budgets
+    pool_row     = '{16'h1, 16'h1, 16'h2};
+    pct_rd       = 35;
+    pct_wr       = 35;
+    pct_err      = 5;
+    pct_col      = 25;
+    pct_row      = 40;
+    pct_free     = 30;
+    pct_throttle = 15;
+    pct_quota    = 5;
+    pct_off      = 2;
+    pct_exempt   = 10;
+    interval_len = 250;
+    domains      = 5;
+    run_random(6000);
+    drain(4000);
+  endtask
+
+  // Budget sets in the cycle of an interval boundary and just after it
+  task automatic test_boundary();
+    logic [BLK_W-1:0] addr_a;
+    int               r_0;
+    int               r_1;
+    int               r_2;
+    addr_a = make_addr(0, 0, 0, 16'h5, 0);
+    at_budget_m[6*NUM_BANKS+BANK_A] = 1'b1;
+    enq_read(addr_a, 6, r_0);
+    expect_true(rq_entry[r_0].throttle, "old interval's throttle missed");
+
+    // Set and enqueue in the boundary cycle
+    st.interval = 1'b1;
+    st.ts_v     = 1'b1;
+    st.ts_d     = 6;
+    st.ts_b     = BANK_A;
+    st.rd_v     = 1'b1;
+    st.rd_a     = addr_a;
+    st.rd_d     = 6;
+    r_1         = int'(rd_enq_entry);
+    step();
+    expect_true(rq_entry[r_0].throttle && rq_entry[r_1].throttle,
+                "set in the boundary cycle lost to the clear");
+    enq_read(addr_a, 6, r_2);
+    expect_true(rq_entry[r_2].throttle, "entry after the boundary missed the new set");
+
+    // Boundary with no set, then sets one and two cycles after it
+    for (int lag = 1; lag <= 2; lag++) begin
+      st.interval = 1'b1;
+      st.rd_v     = 1'b1;
+      st.rd_a     = addr_a;
+      st.rd_d     = 6;
+      r_1         = int'(rd_enq_entry);
+      step();
+      expect_true(!rq_entry[r_0].throttle && !rq_entry[r_1].throttle,
+                  "boundary did not clear, or an enqueue took the old bit");
+      if (lag == 2) begin
+        step();
+      end
+      st.ts_v = 1'b1;
+      st.ts_d = 6;
+      st.ts_b = BANK_A;
+      st.rd_v = 1'b1;
+      st.rd_a = addr_a;
+      st.rd_d = 6;
+      r_2     = int'(rd_enq_entry);
+      step();
+      expect_true(rq_entry[r_0].throttle && rq_entry[r_1].throttle && rq_entry[r_2].throttle,
+                  $sformatf("set %0d cycles after the boundary missed", lag));
+    end
+
+    // Random boundaries and sets
+    pct_rd       = 30;
+    pct_wr       = 25;
+    pct_col      = 30;
+    pct_row      = 40;
+    pct_free     = 30;
+    pct_throttle = 30;
+    interval_len = 7;
+    run_random(3000);
+    drain(3000);
+  endtask
+
   task automatic test_caps();
     int r;
     int w;
@@ -1251,6 +1631,8 @@ module tb_hz_req_queue;
     pct_row      = 20;
     pct_free     = 30;
     pct_throttle = 5;
+    pct_quota    = 2;
+    pct_off      = 1;
     interval_len = 700;
     run_random(6000);
     drain(6000);
@@ -1268,6 +1650,8 @@ module tb_hz_req_queue;
     pct_free     = 40;
     pct_throttle = 4;
     pct_exempt   = 10;
+    pct_quota    = 3;
+    pct_off      = 1;
     interval_len = 500;
     domains      = 6;
     run_random(12000);
@@ -1320,6 +1704,8 @@ module tb_hz_req_queue;
     pct_free     = 40;
     pct_throttle = 0;
     pct_exempt   = 0;
+    pct_quota    = 0;
+    pct_off      = 0;
     interval_len = 0;
     domains      = 4;
     honor_caps   = 1'b0;
@@ -1342,6 +1728,9 @@ module tb_hz_req_queue;
       "r5_reuse":         test_r5_reuse();
       "row_state":        test_row_state();
       "throttle":         test_throttle();
+      "quota":            test_quota();
+      "borrow":           test_borrow();
+      "boundary":         test_boundary();
       "caps":             test_caps();
       "age":              test_age();
       "starve":           test_starve();
@@ -1351,8 +1740,9 @@ module tb_hz_req_queue;
     endcase
 
     $display(
-        "activity: %0d cycles, %0d column commands, entry-cycles held %0d, urgent %0d, starving %0d, throttled %0d, row hit %0d",
-        cycle, seen_issue, seen_held, seen_urgent, seen_starving, seen_throttle, seen_hit);
+        "activity: %0d cycles, %0d column commands, entry-cycles held %0d, urgent %0d, starving %0d, throttled %0d, row hit %0d, borrowing %0d",
+        cycle, seen_issue, seen_held, seen_urgent, seen_starving, seen_throttle, seen_hit,
+        seen_borrow);
     if (errors == 0) begin
       $display("PASS %s.%0d", test_name, seed);
     end else begin
