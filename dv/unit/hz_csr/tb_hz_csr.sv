@@ -182,7 +182,7 @@ module tb_hz_csr;
   logic            [31:0] dom_live      [NUM_DOMAINS] [NUM_DOM_REGS];
   bit                     apply_pending;
   logic            [ 3:0] flags;
-  longint unsigned        dom_count     [NUM_DOMAINS] [NUM_KINDS];
+  longint unsigned        dom_count     [NUM_DOMAINS] [   NUM_KINDS];
   longint unsigned        glob_count    [ NUM_GLOBAL];
   bit                     snap_valid;
   int                     snap_id;
@@ -1316,8 +1316,12 @@ module tb_hz_csr;
     wait_cycles(3);
     if (ctrl.prd_rot_len !== 4'd8 || dom_cfg[dom].prd_quota !== 8'd1 ||
         dom_cfg[dom].prd_phase !== 3'd2) begin
-      fail($sformatf("after the boundary ROT_LEN %0d QUOTA %0d PHASE %0d", ctrl.prd_rot_len,
-                     dom_cfg[dom].prd_quota, dom_cfg[dom].prd_phase));
+      fail($sformatf(
+           "after the boundary ROT_LEN %0d QUOTA %0d PHASE %0d",
+           ctrl.prd_rot_len,
+           dom_cfg[dom].prd_quota,
+           dom_cfg[dom].prd_phase
+           ));
     end
     apb_write(int'(A_CTRL), 32'h0);
 
@@ -1375,8 +1379,8 @@ module tb_hz_csr;
     string line;
     string name;
     string text;
-    int    fd;
-    int    lines;
+    int fd;
+    int lines;
     string global_names[12] = '{
         "CTRL",
         "APPLY",
@@ -1391,8 +1395,20 @@ module tb_hz_csr;
         "PRD_ROT",
         "ID"
     };
-    int global_addr[12] = '{'h000, 'h004, 'h008, 'h00C, 'h010, 'h014, 'h018, 'h01C, 'h020, 'h024,
-                            'h028, 'h03C};
+    int global_addr[12] = '{
+        'h000,
+        'h004,
+        'h008,
+        'h00C,
+        'h010,
+        'h014,
+        'h018,
+        'h01C,
+        'h020,
+        'h024,
+        'h028,
+        'h03C
+    };
     string dom_names[5] = '{"CTRL", "CAPS", "BUDGET", "STARVE", "PRD"};
     string timing_names[29] = '{
         "T_RCD",
@@ -1433,7 +1449,9 @@ module tb_hz_csr;
       return;
     end
     lines = 0;
-    while ($fgets(line, fd) > 0) begin
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       longint unsigned value;
       if ($sscanf(line, "#define %s %s", name, text) != 2) continue;
       if ((name.len() == 0) || (text.len() == 0)) continue;
@@ -1474,7 +1492,8 @@ module tb_hz_csr;
     foreach (dom_names[r]) begin
       hdr_expect({"HZ_DOM_", dom_names[r], "_OFFSET"}, 4 * r);
       hdr_fields({"HZ_DOM_", dom_names[r], "_"}, reg_mask[int'(A_DOM)+4*r]);
-      if (r < 4) hdr_expect({"HZ_DOM_", dom_names[r], "_RESET"}, longint'(reg_reset[int'(A_DOM)+4*r]));
+      if (r < 4)
+        hdr_expect({"HZ_DOM_", dom_names[r], "_RESET"}, longint'(reg_reset[int'(A_DOM)+4*r]));
     end
 
     // Timing registers

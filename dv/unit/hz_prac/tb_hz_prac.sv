@@ -14,41 +14,41 @@ module tb_hz_prac;
   // ===========================================================================
   // DUT
   // ===========================================================================
-  logic                        clk;
-  logic                        rst_n;
-  ctrl_cfg_t                   ctrl;
-  dom_cfg_t                    dom_cfg             [NUM_DOMAINS];
-  logic                        alert_n;
-  issued_t                     issued0;
-  issued_t                     issued1;
-  logic                        interval_start;
-  logic      [  NUM_RANKS-1:0] rfm_busy;
+  logic                                  clk;
+  logic                                  rst_n;
+  ctrl_cfg_t                             ctrl;
+  dom_cfg_t                              dom_cfg             [NUM_DOMAINS];
+  logic                                  alert_n;
+  issued_t                               issued0;
+  issued_t                               issued1;
+  logic                                  interval_start;
+  logic      [            NUM_RANKS-1:0] rfm_busy;
 
-  logic                        act_stop;
-  logic      [  NUM_RANKS-1:0] rfm_req;
-  logic      [  NUM_RANKS-1:0] prd_quiet;
-  logic      [  NUM_RANKS-1:0] prd_slot;
-  logic                        episode_active;
-  logic      [      PAIRS-1:0] at_budget;
-  logic                        throttle_set_valid;
-  domain_t                     throttle_set_domain;
-  bank_idx_t                   throttle_set_bank;
-  logic      [NUM_DOMAINS-1:0] dom_at_budget;
-  logic      [NUM_DOMAINS-1:0] evt_alert;
-  logic                        evt_stall_valid;
-  domain_t                     evt_stall_domain;
-  logic                        evt_rfm_valid;
-  domain_t                     evt_rfm_domain;
-  logic                        evt_episode;
-  logic                        evt_prd_rfm;
-  logic                        evt_alert_periodic;
-  logic      [      PAIRS-1:0] at_quota;
-  logic                        quota_set_valid;
-  domain_t                     quota_set_domain;
-  bank_idx_t                   quota_set_bank;
-  logic      [  NUM_RANKS-1:0] quota_clear;
+  logic                                  act_stop;
+  logic      [            NUM_RANKS-1:0] rfm_req;
+  logic      [            NUM_RANKS-1:0] prd_quiet;
+  logic      [            NUM_RANKS-1:0] prd_slot;
+  logic                                  episode_active;
+  logic      [                PAIRS-1:0] at_budget;
+  logic                                  throttle_set_valid;
+  domain_t                               throttle_set_domain;
+  bank_idx_t                             throttle_set_bank;
+  logic      [          NUM_DOMAINS-1:0] dom_at_budget;
+  logic      [          NUM_DOMAINS-1:0] evt_alert;
+  logic                                  evt_stall_valid;
+  domain_t                               evt_stall_domain;
+  logic                                  evt_rfm_valid;
+  domain_t                               evt_rfm_domain;
+  logic                                  evt_episode;
+  logic                                  evt_prd_rfm;
+  logic                                  evt_alert_periodic;
+  logic      [                PAIRS-1:0] at_quota;
+  logic                                  quota_set_valid;
+  domain_t                               quota_set_domain;
+  bank_idx_t                             quota_set_bank;
+  logic      [            NUM_RANKS-1:0] quota_clear;
   logic      [NUM_RANKS*NUM_DOMAINS-1:0] off_phase;
-  logic                        evt_quota_over;
+  logic                                  evt_quota_over;
 
   initial clk = 1'b0;
   always #(CLK_PERIOD / 2) clk = ~clk;
@@ -208,7 +208,7 @@ module tb_hz_prac;
   // Stimulus state
   // ===========================================================================
   int     mode;  // 0 budget, 1 attribution, 2 grid, 3 budget at the boundary, 4 quotas
-  longint last_act                                                      [NUM_BANKS];
+  longint last_act                                                                     [NUM_BANKS];
   int     hammer_dom;
   int     hammer_bank;
   int     round_dom;
@@ -224,9 +224,9 @@ module tb_hz_prac;
   bit     periodic_flip;
 
   // Planned activations of one pair around each interval boundary
-  longint plan_t[$];
-  int     plan_d[$];
-  int     plan_b[$];
+  longint plan_t                                                                       [        $];
+  int     plan_d                                                                       [        $];
+  int     plan_b                                                                       [        $];
   int     edge_dom;
   int     edge_round;
 
@@ -320,28 +320,28 @@ module tb_hz_prac;
   // A rank's period starts in the cycle after its grid count reaches zero and
   // takes QUOTA, PHASE and ROT_LEN in that cycle. A disabled controller
   // restarts both ranks in every cycle with period number 0.
-  bit         q_active  [NUM_RANKS];
-  int         q_number  [NUM_RANKS];
-  int         q_quota   [NUM_RANKS] [NUM_DOMAINS];
-  bit         q_off     [NUM_RANKS] [NUM_DOMAINS];
-  int         q_count   [PAIRS];
-  bit         q_hit     [PAIRS];
-  bit         q_vis     [PAIRS];
-  int         q_due_pair[$];
-  longint     q_due_at  [$];
-  logic [1:0] bound_now;
-  bit         over_prev1;
-  bit         over_prev2;
-  int         q_sets;
-  int         q_clears;
-  int         q_overs;
-  int         q_off_seen;
-  int         q_cfg_changes;
-  int         q_banks   [8];
-  int         q_doms    [4];
+  bit           q_active      [NUM_RANKS];
+  int           q_number      [NUM_RANKS];
+  int           q_quota       [NUM_RANKS] [NUM_DOMAINS];
+  bit           q_off         [NUM_RANKS] [NUM_DOMAINS];
+  int           q_count       [    PAIRS];
+  bit           q_hit         [    PAIRS];
+  bit           q_vis         [    PAIRS];
+  int           q_due_pair    [        $];
+  longint       q_due_at      [        $];
+  logic   [1:0] bound_now;
+  bit           over_prev1;
+  bit           over_prev2;
+  int           q_sets;
+  int           q_clears;
+  int           q_overs;
+  int           q_off_seen;
+  int           q_cfg_changes;
+  int           q_banks       [        8];
+  int           q_doms        [        4];
 
   function automatic bit over_now();
-    int sum[8];
+    int sum [8];
     int rot;
     foreach (sum[p]) sum[p] = 0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
@@ -376,7 +376,7 @@ module tb_hz_prac;
     while (q_due_at.size() > 0 && q_due_at[0] == cyc) begin
       set_pair        = q_due_pair[0];
       q_vis[set_pair] = 1'b1;
-      set_exp         = periodic && !clear_exp[(set_pair % NUM_BANKS) / BANKS_PER_RANK];
+      set_exp         = periodic && !clear_exp[(set_pair%NUM_BANKS)/BANKS_PER_RANK];
       void'(q_due_pair.pop_front());
       void'(q_due_at.pop_front());
     end
@@ -390,8 +390,13 @@ module tb_hz_prac;
         off_exp = q_active[r] && periodic && q_off[r][d];
         q_off_seen += off_exp;
         if (off_phase[r*NUM_DOMAINS+d] !== off_exp) begin
-          fail($sformatf("off_phase rank %0d domain %0d %0b, expected %0b", r, d,
-                         off_phase[r*NUM_DOMAINS+d], off_exp));
+          fail($sformatf(
+               "off_phase rank %0d domain %0d %0b, expected %0b",
+               r,
+               d,
+               off_phase[r*NUM_DOMAINS+d],
+               off_exp
+               ));
         end
       end
     end
@@ -434,8 +439,8 @@ module tb_hz_prac;
     if (quota_set_valid !== set_exp) begin
       fail($sformatf("quota_set_valid %0b, expected %0b", quota_set_valid, set_exp));
     end else if (set_exp && (int'({quota_set_domain, quota_set_bank}) != set_pair)) begin
-      fail($sformatf("quota set for pair %0d, expected %0d", {quota_set_domain, quota_set_bank},
-                     set_pair));
+      fail($sformatf(
+           "quota set for pair %0d, expected %0d", {quota_set_domain, quota_set_bank}, set_pair));
     end
     q_sets += set_exp;
     for (int p = 0; p < PAIRS; p++) begin
@@ -815,9 +820,9 @@ module tb_hz_prac;
         next_interval = 150;
       end
       "t_budget_edge": begin
-        mode         = 3;
-        interval_len = 1500;
-        edge_dom     = $urandom_range(0, NUM_DOMAINS - 1);
+        mode                     = 3;
+        interval_len             = 1500;
+        edge_dom                 = $urandom_range(0, NUM_DOMAINS - 1);
         dom_cfg[edge_dom].budget = 8'd2;
         plan_edge(next_interval);
       end
