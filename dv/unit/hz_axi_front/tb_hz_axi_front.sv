@@ -236,6 +236,8 @@ module tb_hz_axi_front;
   int rd_delay_max = 20;
   int wr_delay_max = 20;
   bit obey_rd_full = 1'b0;  // fabric holds ARs of domains flagged full
+  bit obey_wr_full = 1'b0;  // fabric prefers AWs of domains whose write flag is clear
+  bit aw_promised = 1'b0;  // the presented AW must be taken at once
   int room_off_dom = -1;  // domain whose room stays low
   int reset_cycles = 4;
   logic [NUM_DOMAINS-1:0] budget_doms = '0;  // domains whose at-budget flag toggles
@@ -286,6 +288,7 @@ module tb_hz_axi_front;
   int stat_w_beats;
   int stat_err_beats;
   int stat_long;
+  int stat_promised;
   bit first_ar_seen;
   bit first_aw_seen;
   bit in_first_cycle;
@@ -370,6 +373,29 @@ module tb_hz_axi_front;
       d[k*32+:32] = $urandom();
     end
     return d;
+  endfunction
+
+  // An AW chosen on a clear write flag must be taken, unless a burst of its
+  // domain taken in the cycle the flag did not show uses up the margin, the
+  // shared write queue lacks entries, or a long burst streams.
+  function automatic bit aw_promise(req_t r, int taken_dom, int taken_beats);
+    int beats;
+    beats = r.len + 1;
+    if (resp_of(r) != 0) begin
+      return 1'b1;
+    end
+    if ((beats > int'(dom_cfg[r.dom].wr_cap)) || (beats > WQ_DEPTH)) begin
+      return 1'b0;
+    end
+    for (int i = 0; i < w_bursts.size(); i++) begin
+      if (w_bursts[i].long_burst) begin
+        return 1'b0;
+      end
+    end
+    if (beats + ((taken_dom == r.dom) ? taken_beats : 0) > int'(ctrl.wr_full_margin)) begin
+      return 1'b0;
+    end
+    return beats <= WQ_DEPTH - wr_reserved_total - wr_queued_total;
   endfunction
 
   function automatic int wr_free_allow(int d);
@@ -559,6 +585,9 @@ module tb_hz_axi_front;
         end
       end
 
+      if (awvalid && !awready && aw_promised) begin
+        fail($sformatf("AW of domain %0d refused with its write flag clear", aw_cur.dom));
+      end
       if (arvalid && !arready && obey_rd_full) begin
         fail($sformatf("AR of domain %0d refused with the flag clear", ar_cur.dom));
       end
@@ -789,7 +818,7 @@ module tb_hz_axi_front;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       exp_rd_full[d] = ar_slots_used[d] >= AR_SLOTS_PER_DOMAIN - 2;
       exp_wr_full[d] = (wr_free_allow(d) < int'(ctrl.wr_full_margin)) || dom_at_budget[d] ||
-                       (AW_SLOTS - aw_slots_used < AW_FULL_FREE);
+          (AW_SLOTS - aw_slots_used < AW_FULL_FREE);
     end
     full_known = rst_n;
 
@@ -842,9 +871,37 @@ module tb_hz_axi_front;
 
       // AW
       if (!awvalid || (awready && rst_n)) begin
+        int taken_dom;
+        int taken_beats;
+        taken_dom   = (awvalid && awready && rst_n) ? aw_cur.dom : -1;
+        taken_beats = aw_cur.len + 1;
         awvalid <= 1'b0;
+        aw_promised = 1'b0;
+        idx         = -1;
         if ((aw_q.size() != 0) && ($urandom_range(99) < p_aw)) begin
-          aw_cur = aw_q.pop_front();
+          if (!obey_wr_full) begin
+            idx = 0;
+          end else begin
+            for (int i = 0; i < aw_q.size(); i++) begin
+              if (!wr_domain_full[aw_q[i].dom] && (idx < 0)) begin
+                idx = i;
+              end
+            end
+            // A domain whose flag stays set still gets its AWs out now and then
+            if ((idx < 0) && ($urandom_range(99) < 10)) begin
+              idx = -2;
+            end
+          end
+        end
+        if (idx != -1) begin
+          if (idx == -2) begin
+            aw_cur = aw_q.pop_front();
+          end else begin
+            aw_cur = aw_q[idx];
+            aw_q.delete(idx);
+            aw_promised = obey_wr_full && aw_promise(aw_cur, taken_dom, taken_beats);
+            stat_promised += int'(aw_promised);
+          end
           awvalid <= 1'b1;
           awid    <= AXI_ID_W'(aw_cur.id);
           awaddr  <= AXI_ADDR_W'(aw_cur.addr);
@@ -1064,6 +1121,8 @@ module tb_hz_axi_front;
     p_room       = 100;
     rd_cap       = 16;
     obey_rd_full = 1'b0;
+    obey_wr_full = 1'b0;
+    aw_promised  = 1'b0;
     room_off_dom = -1;
   endtask
 
@@ -1230,6 +1289,7 @@ module tb_hz_axi_front;
   // Domain-full flags, and a fabric that obeys the read flag is never refused
   task automatic t_domain_full();
     obey_rd_full        = 1'b1;
+    obey_wr_full        = 1'b1;
     p_rq_ready          = 30;
     rd_cap              = 2;
     ctrl.wr_full_margin = 6'd3;
@@ -1297,8 +1357,8 @@ module tb_hz_axi_front;
       default:         fail($sformatf("unknown test %s", test));
     endcase
 
-    $display("STATS %s r_beats=%0d w_beats=%0d err_w_beats=%0d long=%0d cycles=%0d", test,
-             stat_r_beats, stat_w_beats, stat_err_beats, stat_long, cycle);
+    $display("STATS %s r_beats=%0d w_beats=%0d err_w_beats=%0d long=%0d promised_aw=%0d cycles=%0d",
+             test, stat_r_beats, stat_w_beats, stat_err_beats, stat_long, stat_promised, cycle);
     if (errors == 0) begin
       $display("PASS %s", test);
     end else begin
