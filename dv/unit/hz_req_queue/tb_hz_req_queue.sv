@@ -159,15 +159,15 @@ module tb_hz_req_queue;
     int               dep_domain;
   } model_entry_t;
 
-  model_entry_t             rq_m        [ RQ_DEPTH];
-  model_entry_t             wq_m        [ WQ_DEPTH];
-  bit                       bank_open_m [NUM_BANKS];
-  int                       bank_row_m  [NUM_BANKS];
-  logic         [PAIRS-1:0] at_budget_m;
-  logic         [PAIRS-1:0] at_quota_m;
+  model_entry_t              rq_m        [ RQ_DEPTH];
+  model_entry_t              wq_m        [ WQ_DEPTH];
+  bit                        bank_open_m [NUM_BANKS];
+  int                        bank_row_m  [NUM_BANKS];
+  logic         [ PAIRS-1:0] at_budget_m;
+  logic         [ PAIRS-1:0] at_quota_m;
   logic         [PHASES-1:0] off_m;
-  longint                   seq_count;
-  longint                   cycle;
+  longint                    seq_count;
+  longint                    cycle;
 
   // Stimulus of one cycle
   typedef struct {
@@ -1467,10 +1467,10 @@ module tb_hz_req_queue;
     row_cmd(CMD_ACT, BANK_B, 16'h3);
     col_cmd(1'b0, r_a, 1'b0);
     col_cmd(1'b1, r_w, 1'b0);
+    at_budget_m[3*NUM_BANKS+BANK_C] = 1'b1;
     idle(2);
 
     // Write and read of one block entering together
-    at_budget_m[3*NUM_BANKS+BANK_C] = 1'b1;
     st.wr_v = 1'b1;
     st.wr_a = make_addr(1, 0, 0, 16'h9, 3);
     st.wr_d = 3;
