@@ -156,6 +156,11 @@ Task                    Properties            Engine               Depth      Re
 ``sched:cover``         reachability          smtbmc yices         24         pass      791
 ======================  ====================  ===================  =========  ========  ==========
 
+The table was taken before the opened-row and quiet-window rules were added to ``hz_refresh``
+(maintenance specification, sections 2.1 and 6.1.1). After that change ``alert_rfm:bmc_b7`` was
+rerun and passed at depth 40 in 305 s, and the ``alert_rfm`` harness simulation passed its 40 runs
+with seeds 1 to 4. The other tasks were not rerun.
+
 The cover tasks show that the monitors are not vacuous. They reach an RFMab one cycle inside the
 F1 bound, an RFMab after an ALERT that found maintenance under way, the last ACT that the RTL lets
 through after an ALERT, and starving column, ACT and PRE grants and a wait of 8 cycles.
@@ -207,6 +212,9 @@ The following are outside these proofs:
 * F1 to F3 beyond 40 cycles after reset and at the reset timing set. Longer histories (an ALERT
   after several episodes) are covered only by the harness simulation.
 * Periodic mode, the follow-on episode and ALERTs during an episode.
+* The ALERT bound per rank and its exceptions. ``hz_refresh_alert_check`` asserts them
+  (``a_rank_alert_bound``) in simulation only, the harness simulation of section 5 included,
+  because it is compiled out when ``SYNTHESIS`` is defined.
 * Attribution, accounting and activation budgets of ``hz_prac``.
 * The starvation threshold itself (the queue raises ``starving``), the share credits, and the
   DRAM timing part of the service time. S4 bounds the scheduler part only, from the cycle an entry

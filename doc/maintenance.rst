@@ -22,6 +22,13 @@ issues the command when readiness allows it. After each command it waits three
 cycles, until readiness has seen the command on the bus, before it trusts
 readiness again or releases its blocks.
 
+Refresh jobs and scheduled windows assert ``o_act_block`` alone first, so that
+a row the scheduler has just opened can still take its column command before
+the rank is closed. Refresh jobs keep columns open until every such row has had
+its column (section 2.1), and scheduled windows for a fixed number of cycles
+(section 6.1). Only then are the column or bank-set blocks asserted. Demand RFM
+jobs block activations and columns together.
+
 A REFsb also gates ACTs to the other bank sets of its rank for tRREFD, which
 the bank-set block does not cover. The sequencer therefore asserts
 ``o_act_block`` for the whole rank from the cycle in which it decides a REFsb
@@ -50,9 +57,12 @@ x + 4        Readiness covers the command, blocks released if the job is done
 
 Only one maintenance command is decided per cycle. The arbiter orders requests
 by class, highest first: scheduled command of the periodic grid, demand RFM job
-(including its PREA), post-reset PREA, refresh job. Ties inside a class
-alternate between the ranks, except scheduled commands, where rank 0 wins so
-that the outcome depends on the grid alone.
+(including its PREA) and the PREA of a quiet window, post-reset PREA, refresh
+job. Ties between two requests of scheduled jobs go to rank 0, so that the
+outcome depends on the grid alone. Otherwise an RFMab wins a tie against a
+PREA, and other ties alternate between the ranks. A rank whose RFM job starts
+late, after the end of a forced refresh, then cannot delay the first RFM of the
+other rank with its PREA.
 
 1.2 Interval grid
 -----------------
@@ -75,7 +85,7 @@ one unit and every completed unit removes one. A rank starts a refresh when:
   minus the pull-in limit U.
 
 A refresh of an urgent rank drains the rank, so the debt stays at or below
-P + 1 within the conditions of section 2.1.
+P + 1 within the conditions of section 2.2.
 The limits are taken from the REF register and values above 4 are treated as
 4. When refresh is enabled, each rank owes P units and is urgent until the debt
 reaches zero, because refreshes postponed before a reset are unknown.
@@ -83,7 +93,7 @@ reaches zero, because refreshes postponed before a reset are unknown.
 The two ranks are never inside a refresh at the same time. A rank may start a
 refresh only when the other rank is in no refresh job and its tRFC1 or tRFCsb
 window, counted from the other rank's REF decision, has ended. When both ranks
-may start in the same cycle, a rank with a forced claim (section 2.1) goes
+may start in the same cycle, a rank with a forced claim (section 2.2) goes
 first, then an urgent rank, otherwise the ranks alternate.
 
 Below the postponement limit an RFM always wins over a refresh that has not
@@ -95,9 +105,41 @@ until every RFM of the episode has left tRFM on both ranks and a further
 
 In same-bank mode a REFsb job blocks and precharges only its bank set, so the
 other 24 banks of the rank keep working. Only ACTs are stopped on the rest of
-the rank, for three cycles at each REFsb (section 1).
+the rank, while the job waits for opened rows (section 2.1) and for three cycles
+at each REFsb (section 1).
 
-2.1 Forced refresh
+2.1 Opened rows
+---------------
+
+An ACT spent on a row must be able to serve its column before maintenance
+closes the row, because a domain with a small activation budget could
+otherwise spend every interval's ACT on a row that the next refresh closes. The
+refresh manager therefore keeps one bit per bank, set by a scheduler ACT on the
+issued bus and cleared by the next column command, PRE, PREsb or PREA to that
+bank. A refresh job runs as follows:
+
+#. ``o_act_block`` is asserted for the rank, and columns stay open.
+#. After ``BLOCK_COVER`` cycles every ACT granted before the block is on the
+   bus. The job then waits until no bank of the rank (REFab) or of the bank set
+   (REFsb) has its bit set.
+#. ``o_col_block`` is asserted (REFab), or the bank-set block replaces the rank
+   ACT block (REFsb), and the job continues as in section 1.
+
+Step 2 is skipped when the refresh is forced (section 2.2), and a job in step 2
+turns into the RFM job (REFab) or is abandoned (REFsb) as soon as an RFM
+request arrives, as in any other refresh job. A job in step 2 that is not forced
+is also abandoned when the other rank claims a forced refresh, so the wait never
+delays the other rank's obligation.
+
+A row opened for a write while the scheduler is in read mode may wait for its
+column until the scheduler turns to writes. The wait is bounded all the same,
+because it ends when the refresh becomes forced. A refresh that is not forced
+starts with a debt of at least P (or when the rank has no pending request, in
+which case no opened row waits), so the wait ends within 2 x tREFI - W cycles
+(section 2.2). Activations to the rank are blocked during the wait, and row
+hits on open rows continue.
+
+2.2 Forced refresh
 ------------------
 
 A rank whose debt is above P must refresh before the next interval boundary.
@@ -105,7 +147,10 @@ Such a rank claims a forced refresh when all of the following hold:
 
 * the next boundary is less than W cycles away,
 * the rank owes no RFM of a current episode,
-* the other rank holds no claim and is in no refresh job or tRFC window.
+* the other rank holds no claim and is in no refresh job or tRFC window, other
+  than a refresh job that still waits for opened rows,
+* the other rank is not ready to claim with a larger debt, or with an equal
+  debt and the alternation turn.
 
 The claim is held until the last REF of the unit has been decided. While it is
 held, RFM requests of later episodes do not abandon the refresh and their RFMs
@@ -121,10 +166,28 @@ Same-bank              2 x (rfm_count x tRFM + 4 x tRFCsb + stop_bound + 64)
 
 The window allows the second rank to wait for the first rank's unit and for
 one episode of its own. The debt therefore stays at or below P + 1 when tREFI is
-at least W, even with ALERT_n held low and back-to-back follow-on episodes. At
-the default timing set with four RFMs per episode W is 1352 cycles in all-bank
-mode. A shorter tREFI opens the window for the whole interval, and the limit is
-then kept only as long as the episodes leave the gaps that a claim needs.
+at least W, even with ALERT_n held low and back-to-back follow-on episodes.
+
+When W is longer than tREFI, the obligation of a rank at P + 1 cannot be met
+inside one interval in every case. A rank whose debt equals P (with P at least
+1) then also claims a forced refresh, under the same conditions, once the
+boundary after next is less than W cycles away, that is from cycle
+2 x tREFI - W of the interval on. The debt stays at or below P + 1 whenever
+W is at most 2 x tREFI and P is at least 1, whatever the gaps between episodes.
+With W above 2 x tREFI, or with P = 0 and W above tREFI, the design gives no
+guarantee, and the limit is kept only while the episodes leave the gaps that a
+claim needs.
+
+The following table gives W at the default timing set with a stop bound of 16.
+
+================  ==========  ==========  =============================================
+Refresh mode      RFMs        W           Guarantee (tREFI = 1365)
+================  ==========  ==========  =============================================
+All-bank          1           614         P + 1 for every P
+All-bank          4           1352        P + 1 for every P
+Same-bank         1           774         P + 1 for every P
+Same-bank         4           1512        P + 1 for P from 1 to 4, forced from 1218
+================  ==========  ==========  =============================================
 
 3 ALERT back-off
 ================
@@ -172,27 +235,39 @@ The largest stop bound for which the 63-cycle bound holds is therefore
 **B = 34**. The first RFM on the subchannel needs one cycle less. A stop bound
 of 35 was seen to give 64 cycles in simulation.
 
-The bound per rank holds in both refresh modes, with two exceptions. In
-all-bank mode a rank that is inside tRFC1 when the ALERT is detected (a REFab on
-the bus up to five cycles after ALERT_n fell) gets its RFM in the first cycle
-after that refresh ends, plus at most one arbitration cycle. A rank that holds
-a forced-refresh claim (section 2.1) when the ALERT is detected gets its first
-RFM within two cycles after the end of the last REF of its unit. In both cases
-the other rank is in no refresh and holds no claim, so the first RFM on the
-subchannel still meets 63. In same-bank mode an unforced REFsb issued before
-detection ends within tRFCsb (46 cycles), so the RFM of that rank follows
-within 52 cycles, which is inside the bound.
+The bound is stated per rank and counted from the episode start that the rank's
+sequencer sees, which is the first request pulse on ``o_rfm_req``, three cycles
+after ALERT_n fell (cycle a). A refresh job that is still waiting for opened
+rows (section 2.1) gives way to the RFM at once. The first RFMab of the rank is
+on the bus no later than the following cycle, whichever applies last:
+
+* a + 60, which is the fall of ALERT_n + 63, in every case,
+* in all-bank mode, if a REFab of the rank was on the bus at or before a + 2
+  and its tRFC1 had not ended at a: E + 1, where E is the first cycle in which
+  tRFC1 allows an RFMab after that REFab (REFab cycle + ceil(tRFC1 / 8)),
+* if the rank held a forced-refresh claim (section 2.2) at a: E + ceil(tRP / 8)
+  + 2, where E is taken after the last REF of the unit. A REFsb unit leaves the
+  other bank sets open, so a PREA and tRP may follow the last REFsb.
+
+The forced claim and the refresh in progress are exclusive between the ranks,
+so the other rank always meets a + 60 and the first RFM on the subchannel meets
+63. In same-bank mode an unforced REFsb issued before a ends within tRFCsb (46
+cycles), so the RFM of that rank follows within 52 cycles, which is inside the
+first rule. Episodes that start before the rank's post-reset PREA has completed,
+and stop bounds above 34, are exempt. Every episode start is checked, a
+follow-on included.
 
 An ALERT that is low when reset ends starts an episode at once. Its RFMs issue
 after the post-reset quiet time and the post-reset PREA, which are covered by
 section 5.
 
-``hz_prac`` carries a monitor for this bound: a counter starts at 3 in the
-detection cycle of every episode that finds no episode active in demand mode,
-counts every cycle, and stops at the first RFMab on the issued bus. An immediate
-assertion and a concurrent assertion check that it never exceeds 63. Episodes
-that start within the post-reset quiet time, and stop bounds above 34, are
-exempt.
+Two monitors check the bound. ``hz_prac`` counts from 3 in the detection cycle
+of every episode that finds no episode active in demand mode, stops at the
+first RFMab on the issued bus, and asserts that the count never exceeds 63.
+``hz_refresh`` instantiates ``hz_refresh_alert_check`` once per rank, which
+applies the rules above to that rank's first RFMab and asserts
+``a_rank_alert_bound`` in the cycle the bound runs out. The checker is compiled
+only for simulation.
 
 4 Attribution and budgets
 =========================
@@ -283,18 +358,52 @@ REFab      1        e + floor(tREFI / 8) + floor(tREFI / 2) + 4 + k x tREFI
 
 Each slot carries ``rfm_count`` RFMs. The first is on the bus at the slot cycle
 and each further one in the first cycle tRFM allows (123 cycles apart at 980
-nCK). For ``prd_quiet`` cycles before each slot the rank is blocked and
-precharged. When two scheduled commands of one rank collide, the later one
-issues in the first cycle after the earlier one's tRFM or tRFC1, which depends
-on the grid alone. When both ranks have a scheduled command in the same cycle,
-rank 0 goes first and rank 1 follows one cycle later. Postponement and pull-in
-are off, and catch-up refreshes are not issued in periodic mode.
+nCK). When two scheduled commands of one rank collide, the later one issues in
+the first cycle after the earlier one's tRFM or tRFC1, which depends on the grid
+alone. When both ranks have a scheduled command in the same cycle, rank 0 goes
+first and rank 1 follows one cycle later. Postponement and pull-in are off, and
+catch-up refreshes are not issued in periodic mode.
 
-A scheduled command that finds its rank not ready at its slot, other than after
-a collision, issues as soon as it can and pulses ``o_prd_late`` (STATUS
-PRD_LATE). The smallest quiet window that always drains a rank at the default
-timing set is 23 cycles. A window of 24 or more is required, which leaves one
-cycle for an arbitration loss.
+6.1.1 Quiet window
+^^^^^^^^^^^^^^^^^^
+
+Each slot is preceded by a quiet window of Q = ``prd_quiet`` cycles. For the
+RFM grid the window is ``o_prd_quiet`` of ``hz_prac``, which is asserted for
+the Q cycles that end the cycle before ``o_prd_slot``. The REF grid has a window
+of the same shape inside ``hz_refresh``. The sequencer counts the window from
+its first cycle, so every step below depends on the grid and the timing
+registers alone, and no ACT or column placed around the steps can move a PREA
+or an RFM. The following table gives the steps for a slot whose command is on
+the bus in cycle S, with D = ceil((tRCD + 4) / 8) and L = ceil(tRP / 8) + 1.
+
+=============  ==============================================================================
+Cycle          Event
+=============  ==============================================================================
+S - 3 - Q      First window cycle, seen by the sequencer
+S - 2 - Q      ``o_act_block`` asserted, last scheduler ACT of the rank on the bus at S - Q
+S - 2 - Q + D  ``o_col_block`` asserted, last column of the rank on the bus at S - Q + D
+S - L          PREA on the bus, if a bank of the rank is open
+S              RFMab or REFab on the bus
+=============  ==============================================================================
+
+A row opened by the last ACT allowed (cycle S - Q) can take its column in cycle
+S - Q + D, the first cycle tRCD allows at COL_PHASE, so no ACT before the stop is
+wasted. The PREA point leaves tRP and one lost arbitration cycle before the slot.
+If the rank is not ready at that point the PREA issues as soon as readiness
+allows it. At the default timing set D is 7 and L is 7 cycles.
+
+The smallest window that always lets the PREA go at its point after a WR in the
+last column cycle is Q = D + L + ceil((CWL + 8 + tWR - 4) / 8), which is 31 cycles
+at the default timing set. The reset value of ``prd_quiet`` is 32.
+
+6.1.2 Late commands
+^^^^^^^^^^^^^^^^^^^
+
+A scheduled command that is not requested in its slot cycle issues as soon as it
+can and pulses ``o_prd_late`` (STATUS PRD_LATE), unless an earlier scheduled
+command of the rank is still owed or inside its tRFM or tRFC1, which is a
+collision on the grid. An RFM of a demand episode never counts as such an
+earlier command.
 
 6.2 Activation cap
 ------------------
@@ -331,6 +440,20 @@ The live mode changes only at an interval boundary. An episode keeps the rules
 of the mode in which it started. A quiet window takes the mode at its first
 cycle and completes with its slot even if the mode changes inside it.
 
+A demand episode still in force when periodic mode takes effect completes under
+demand rules. Its RFMs go ahead of every scheduled command of the rank: a quiet
+window that finds RFMs owed and released turns into the RFM job, and a window
+that starts while they are served waits for them. A scheduled command whose rank
+is then inside that episode's tRFM, or still serving it, issues late and is
+flagged as in section 6.1.2. The grid itself does not move.
+
+An RFM request that arrives in demand mode while a quiet window of the periodic
+grid still holds the rank (a periodic ALERT hold that becomes a demand episode
+at the switch) is served the same way. The window turns into the RFM job at
+once, so the first RFM of each rank follows the request within the bound of
+section 3.2, and the scheduled command of that window issues late. The
+conversion of the hold into a demand episode belongs to ``hz_prac``.
+
 7 Configuration
 ===============
 
@@ -349,7 +472,7 @@ Field                   Register            Use
 ``ref_postpone``        REF[6:4]            Postponement limit P
 ``ref_pullin``          REF[10:8]           Pull-in limit U
 ``prd_period``          PRD_PERIOD[15:0]    RFM period P in cycles, at least 4
-``prd_quiet``           PRD_CFG[7:0]        Quiet window, at least 24
+``prd_quiet``           PRD_CFG[7:0]        Quiet window, at least 31
 ``prd_act_cap``         PRD_CFG[15:8]       Activation cap K per bank
 ======================  ==================  ===========================================
 
@@ -361,9 +484,12 @@ bus, drive random scheduler traffic that honours the blocks with the pipeline
 latency of the contract, and check every bus command for tRAS, tRTP, tWR, tRP,
 tRFC1, tRFCsb, tRREFD (REFsb to REFsb and to ACT) and tRFM. The traffic stub of
 ``tb_hz_refresh`` sees a maintenance command only through readiness, from the
-fourth cycle after it is on the bus, as the scheduler does. The results below
-were taken with seeds 1 and 2 (``make unit-hz_refresh``, ``make unit-hz_prac``),
-all passing.
+fourth cycle after it is on the bus, as the scheduler does. Every run also
+carries the assertions of the units, ``a_rank_alert_bound`` included. The
+results below were taken with seeds 1 and 2 (``make unit-hz_refresh``, ``make
+unit-hz_prac``), all passing. The ``hz_refresh`` tests were last run after the
+opened-row and quiet-window rules were added, and the ``hz_prac`` tests (the
+last three rows), whose testbench does not contain ``hz_refresh``, before.
 
 =========================  ===================================================================
 Test                       Checks
@@ -382,8 +508,16 @@ t_alert_bound(_sb)         63 cycles on every episode at B = 34, WR-only traffic
 t_alert_held(_sb)          ALERT_n held low with four RFMs per episode, debt within P + 1
 t_periodic(_burst)         Every scheduled command on its grid cycle, cap, no late slot
 t_periodic_alert           ALERT in periodic mode, no RFM off the grid
-t_periodic_quiet           Quiet window of 24 with WR-only traffic
+t_periodic_quiet           Quiet window of 31 with WR-only traffic
 t_periodic_switch          Demand to periodic at a boundary, grid unchanged
+t_open_drain(_sb)          Stub serves opened rows first, no unforced refresh closes one unused
+t_open_drain_forced        One opened row never served, refresh waits until forced, P + 1 kept
+t_open_drain_alert         The same with random ALERTs, the RFM skips the wait
+t_sb_rfm4                  Same-bank, four RFMs per episode, random ALERTs, debt within P + 1
+t_quiet_stages             One ACT per window from 3 cycles before to 3 after the ACT stop,
+                           every ACT before the stop served, PREA at S - L, RFM on the grid
+t_switch_late              Demand episode in force at the switch to periodic, one late slot
+t_switch_demand            RFM request injected at the switch to demand in a quiet window, bound
 t_budget_word(_short)      One domain activating all 64 banks back to back, budgets exact
 t_attr(_periodic)          ALERT and stall attribution with one hammering domain
 t_grid                     RFM grid, quiet window and mode latch across mode changes
@@ -393,10 +527,14 @@ t_grid                     RFM grid, quiet window and mode latch across mode cha
 =============
 
 The postponement limit is guaranteed only when tREFI is at least the window W
-of section 2.1.
+of section 2.2, or when W is at most 2 x tREFI and P is at least 1.
 
-The ``hz_prac`` monitor of section 3.2 checks the first RFM on the subchannel.
-The bound per rank and its exceptions are checked by the unit testbench only.
+A row opened for a write in read mode can hold a refresh in the opened-row wait
+until the refresh is forced, and activations to the rank stay blocked for that
+time (section 2.1).
+
+The per-rank bound of section 3.2 is checked by assertions in simulation. The
+formal proofs cover the first RFM on the subchannel only.
 
 The activation cap relies on tRP being at least three cycles, so that a bank
 closed by a PRE is blocked before its next ACT can be picked.

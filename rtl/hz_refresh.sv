@@ -100,6 +100,7 @@ module hz_refresh
   logic     [     NUM_BANKS-1:0] cap_block_r;
   logic     [     NUM_BANKS-1:0] opened_r;
   logic     [     NUM_RANKS-1:0] force_r;
+  logic     [     NUM_RANKS-1:0] claim;
 
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_seq
     localparam int BASE = r * BANKS_PER_RANK;
@@ -123,7 +124,7 @@ module hz_refresh
         .i_rfm_count     (i_ctrl.rfm_count),
         .i_ref_start     (ref_start[r]),
         .i_ref_force     (ref_force[r]),
-        .i_ref_abort     (force_r[NUM_RANKS-1-r]),
+        .i_ref_abort     (force_r[NUM_RANKS-1-r] || claim[NUM_RANKS-1-r]),
         .i_ref_same_bank (i_ctrl.ref_same_bank),
         .i_ref_ba        (sb_next_r[r]),
         .i_rfm_req       (i_rfm_req[r]),
@@ -196,7 +197,6 @@ module hz_refresh
   logic        [NUM_RANKS-1:0] want;
   logic        [NUM_RANKS-1:0] candidate;
   logic        [NUM_RANKS-1:0] at_limit;
-  logic        [NUM_RANKS-1:0] claim;
   logic        [NUM_RANKS-1:0] force_nxt;
   logic                        ref_turn_r;
   logic signed [   DEBT_W-1:0] postpone_limit;
@@ -350,20 +350,21 @@ module hz_refresh
 
   // Only one rank holds a claim, and only while the other rank is outside any
   // refresh, so the other rank always serves an ALERT at once. A refresh that
-  // still waits for opened rows gives way to the claim of the other rank.
+  // still waits for opened rows gives way to the claim of the other rank. The
+  // rank with the larger debt claims first, and equal debts alternate, so a
+  // rank at the limit cannot hold the claim against one past it.
+  logic [NUM_RANKS-1:0] claim_ready;
+
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      claim[r] = at_limit[r] && !seq_rfm_owed[r] && !force_r[NUM_RANKS-1-r] &&
-                 (!seq_in_refresh[NUM_RANKS-1-r] || seq_ref_hold[NUM_RANKS-1-r]);
+      claim_ready[r] = at_limit[r] && !seq_rfm_owed[r];
     end
-    if (claim[0] && claim[1]) begin
-      if (debt_r[0] != debt_r[1]) begin
-        claim[0] = (debt_r[0] > debt_r[1]);
-        claim[1] = (debt_r[1] > debt_r[0]);
-      end else begin
-        claim[0] = !ref_turn_r;
-        claim[1] = ref_turn_r;
-      end
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      claim[r] = claim_ready[r] && !force_r[NUM_RANKS-1-r] &&
+                 (!seq_in_refresh[NUM_RANKS-1-r] || seq_ref_hold[NUM_RANKS-1-r]) &&
+                 !(claim_ready[NUM_RANKS-1-r] &&
+                   ((debt_r[NUM_RANKS-1-r] > debt_r[r]) ||
+                    ((debt_r[NUM_RANKS-1-r] == debt_r[r]) && (ref_turn_r == (r == 0)))));
     end
   end
 
@@ -562,7 +563,9 @@ module hz_refresh
 
   // Scheduled commands and RFMs first. Ties inside a class alternate between
   // the ranks, except between two scheduled jobs, where rank 0 goes first so
-  // that the outcome depends on the grid alone.
+  // that the outcome depends on the grid alone. An RFMab wins a tie against a
+  // PREA, because a rank whose RFM job started late (after a forced refresh)
+  // would otherwise delay the first RFM on the subchannel by its PREA.
   logic arb_turn_r;
   logic tie;
 
@@ -576,6 +579,9 @@ module hz_refresh
         seq_grant[1] = 1'b1;
       end else if (seq_req[0].grid && seq_req[1].grid) begin
         seq_grant[0] = 1'b1;
+      end else if ((seq_req[0].cmd == CMD_RFMAB) != (seq_req[1].cmd == CMD_RFMAB)) begin
+        seq_grant[0] = (seq_req[0].cmd == CMD_RFMAB);
+        seq_grant[1] = (seq_req[1].cmd == CMD_RFMAB);
       end else begin
         tie          = 1'b1;
         seq_grant[0] = !arb_turn_r;

@@ -1251,6 +1251,15 @@ module tb_hz_refresh;
         timing.t_refi      = 16'd900;
         run_cycles         = 60000;
       end
+      "t_sb_rfm4": begin
+        alert_mode         = 1;
+        ctrl.rfm_count     = RFM_CNT_4;
+        ctrl.ref_same_bank = 1'b1;
+        ctrl.ref_postpone  = 3'd2;
+        ctrl.ref_pullin    = 3'd0;
+        col_first          = 1'b1;
+        run_cycles         = 60000;
+      end
       "t_open_drain": begin
         col_first   = 1'b1;
         drain_check = 1'b1;
