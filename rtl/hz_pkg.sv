@@ -31,26 +31,36 @@ package hz_pkg;
   // ===========================================================================
   // Domains, DRAM geometry and queues
   // ===========================================================================
-  localparam int NUM_DOMAINS = 16;
-  localparam int DOMAIN_W    = 4;
+  // HZ_REDUCED selects the small build of the layout flow and the proofs
+`ifdef HZ_REDUCED
+  localparam int NUM_DOMAINS  = 8;
+  localparam int NUM_BG       = 2;
+  localparam int BANKS_PER_BG = 2;
+  localparam int RQ_DEPTH     = 16;
+  localparam int WQ_DEPTH     = 8;
+`else
+  localparam int NUM_DOMAINS  = 16;
+  localparam int NUM_BG       = 8;
+  localparam int BANKS_PER_BG = 4;
+  localparam int RQ_DEPTH     = 64;
+  localparam int WQ_DEPTH     = 32;
+`endif
+
+  localparam int DOMAIN_W    = $clog2(NUM_DOMAINS);
 
   localparam int NUM_RANKS     = 2;
-  localparam int NUM_BG        = 8;
-  localparam int BANKS_PER_BG  = 4;
   localparam int BANKS_PER_RANK = NUM_BG * BANKS_PER_BG;
   localparam int NUM_BANKS     = NUM_RANKS * BANKS_PER_RANK;
   localparam int RANK_W        = 1;
-  localparam int BG_W          = 3;
-  localparam int BA_W          = 2;
+  localparam int BG_W          = $clog2(NUM_BG);
+  localparam int BA_W          = $clog2(BANKS_PER_BG);
   localparam int BANK_W        = RANK_W + BG_W + BA_W;
   localparam int ROW_W         = 16;
   localparam int COL_W         = 10;
   localparam int COL_BURST_W   = 6;
 
-  localparam int RQ_DEPTH = 64;
-  localparam int WQ_DEPTH = 32;
-  localparam int RQ_IDX_W = 6;
-  localparam int WQ_IDX_W = 5;
+  localparam int RQ_IDX_W = $clog2(RQ_DEPTH);
+  localparam int WQ_IDX_W = $clog2(WQ_DEPTH);
   localparam int ENTRY_IDX_W = RQ_IDX_W;
   localparam int RQ_CNT_W = RQ_IDX_W + 1;
   localparam int WQ_CNT_W = WQ_IDX_W + 1;

@@ -3,11 +3,20 @@
 # =============================================================================
 
 export PLATFORM            = asap7
-export DESIGN_NAME         = hz_ddr5_mc
-export DESIGN_NICKNAME     = hz_ddr5_mc
+
+# HZ_REDUCED=1 builds the small sizes of hz_pkg, and HZ_UNIT names one unit
+# to lay out on its own
+HZ_UNIT                   ?= hz_ddr5_mc
+export DESIGN_NAME         = $(HZ_UNIT)
+ifeq ($(HZ_REDUCED),1)
+export DESIGN_NICKNAME     = $(HZ_UNIT)_small
+export VERILOG_DEFINES     = -D HZ_ASAP7_MACROS -D HZ_REDUCED
+else
+export DESIGN_NICKNAME     = $(HZ_UNIT)
+export VERILOG_DEFINES     = -D HZ_ASAP7_MACROS
+endif
 
 export VERILOG_FILES       = $(HZ_VERILOG_FILES)
-export VERILOG_DEFINES     = -D HZ_ASAP7_MACROS
 export SDC_FILE            = $(HZ_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND  = slang

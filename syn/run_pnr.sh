@@ -1,0 +1,55 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_pnr.sh : small-build netlist checks and layout unit by unit
+# =============================================================================
+# Usage: run_pnr.sh WORK_DIR. PNR_UNITS overrides the list of units.
+set -uo pipefail
+root="$(cd "$(dirname "$0")/.." && pwd)"
+work="$(mkdir -p "$1" && cd "$1" && pwd)"
+: "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts/flow}"
+
+export TMPDIR=/tmp
+export TERM="${TERM:-dumb}"
+export HZ_ROOT="$root"
+export HZ_REDUCED=1
+export HZ_VERILOG_FILES="$(sed "s|^|$root/|" "$root/rtl/hz_ddr5_mc.f" | tr '\n' ' ')"
+units=${PNR_UNITS:-"hz_sched hz_req_queue hz_bank_timing hz_refresh hz_prac hz_dfi_if hz_csr hz_axi_front"}
+status=0
+
+flow() {
+  local unit=$1 dir=$2
+  shift 2
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$dir" \
+    NUM_CORES="${NUM_CORES:-4}" HZ_UNIT="$unit" "$@"
+}
+
+# -----------------------------------------------------------------------------
+# Whole small build: synthesis and netlist simulations
+# -----------------------------------------------------------------------------
+mkdir -p "$work/top"
+if flow hz_ddr5_mc "$work/top" synth > "$work/top/flow.log" 2>&1; then
+  bash "$root/syn/gate_sim.sh" \
+    "$work/top/results/asap7/hz_ddr5_mc_small/base/1_2_yosys.v" "$work/top/gate" || status=1
+else
+  echo "FAIL pnr: synthesis of the small build stopped, see $work/top/flow.log"
+  status=1
+fi
+
+# -----------------------------------------------------------------------------
+# Layout and sign-off checks per unit
+# -----------------------------------------------------------------------------
+for unit in $units; do
+  dir="$work/$unit"
+  base="asap7/${unit}_small/base"
+  mkdir -p "$dir"
+  echo "=== $unit"
+  if ! flow "$unit" "$dir" finish > "$dir/flow.log" 2>&1; then
+    echo "FAIL pnr: $unit flow stopped, see $dir/flow.log"
+    status=1
+    continue
+  fi
+  flow "$unit" "$dir" RUN_SCRIPT="$root/syn/signoff.tcl" run > "$dir/signoff.rpt" 2>&1
+  python3 "$root/scripts/check_pnr.py" "$dir/logs/$base/5_2_route.log" "$dir/signoff.rpt" ||
+    status=1
+done
+exit $status
