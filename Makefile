@@ -15,6 +15,23 @@ VFLAGS     := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -j $(JOBS) \
               -CFLAGS -O1 -CFLAGS -std=c++17
 
+# The test binaries carry line, branch and cover-point coverage, so that one
+# build and one run serve both make test and make coverage
+COVERAGE   ?= 1
+COV_DIR     = $(abspath $(BUILD))/coverage
+ifeq ($(COVERAGE),1)
+VFLAGS     += --coverage-line --coverage-user
+RUNNER     := .run
+else
+RUNNER     :=
+endif
+export HZ_COV_DIR = $(COV_DIR)/data
+
+# Mutant builds differ from the test builds in one module, so a shared
+# compiler cache lets them recompile only the files of that module
+export OBJCACHE   ?= $(shell command -v ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
 UNITS      := $(notdir $(wildcard dv/unit/*))
 
 # slang waivers. The unused_* sinks exist for Verilator's UNUSED check, package
@@ -25,7 +42,7 @@ SLANG_WAIVERS := -Wno-unused-but-set-variable -Wno-unused-package-parameter -Wno
 ELAB_CHECKS = tee -q -o $(BUILD)/elab/latches.txt select -list t:\$$dlatch t:\$$adlatch \
               t:\$$dlatchsr t:\$$sr; tee -o $(BUILD)/elab/check.txt check -noinit
 
-.PHONY: all lint elab test test-unit test-top top-bin model formal synth mutants clean
+.PHONY: all lint elab test test-unit test-top top-bin coverage model formal synth pnr mutants clean
 
 all: lint elab test
 
@@ -45,27 +62,42 @@ elab:
 # Simulation
 # -----------------------------------------------------------------------------
 test:
-	rm -rf $(BUILD)/results
+	rm -rf $(BUILD)/results $(COV_DIR)
+	mkdir -p $(HZ_COV_DIR)
 	$(MAKE) --no-print-directory -k -j $(PAR) test-unit test-top; \
 	python3 scripts/summary.py $(BUILD)/results
 
 test-unit: $(addprefix unit-,$(UNITS))
 
 unit-%:
-	mkdir -p $(BUILD)/unit/$* $(BUILD)/results
+	mkdir -p $(BUILD)/unit/$* $(BUILD)/results $(HZ_COV_DIR)
 	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$*/obj -f $(RTL_F) \
 	  -f dv/unit/$*/tb.f --top-module tb_$* -o tb_$* > $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit/$*/build.log; echo "FAIL unit_$*_build" > $(BUILD)/results/unit_$*.txt; exit 1; }
-	bash dv/unit/$*/run.sh $(BUILD)/unit/$*/obj/tb_$* $(BUILD)/results/unit_$*.txt
+	cp scripts/cov_run.sh $(BUILD)/unit/$*/obj/tb_$*.run
+	bash dv/unit/$*/run.sh $(BUILD)/unit/$*/obj/tb_$*$(RUNNER) $(BUILD)/results/unit_$*.txt
 
 test-top: top-bin
-	bash dv/tb/run.sh $(BUILD)/top/obj/tb_top $(BUILD)/results/top.txt
+	mkdir -p $(HZ_COV_DIR)
+	bash dv/tb/run.sh $(BUILD)/top/obj/tb_top$(RUNNER) $(BUILD)/results/top.txt
 
 top-bin:
 	mkdir -p $(BUILD)/top $(BUILD)/results
-	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top/obj -f $(RTL_F) -f dv/tb/tb.f \
+	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top/obj -f $(RTL_F) -f dv/tb/tb.f -f dv/cov/hz_cov.f \
 	  --top-module tb_top -o tb_top > $(BUILD)/top/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/top/build.log; echo "FAIL top_build" > $(BUILD)/results/top.txt; exit 1; }
+	cp scripts/cov_run.sh $(BUILD)/top/obj/tb_top.run
+
+# -----------------------------------------------------------------------------
+# Coverage of the last make test run
+# -----------------------------------------------------------------------------
+coverage:
+	@test "$(COVERAGE)" = 1 || { echo "FAIL coverage: needs COVERAGE=1"; exit 1; }
+	@test -d $(HZ_COV_DIR) || $(MAKE) --no-print-directory test
+	ls $(HZ_COV_DIR)/*.dat > /dev/null
+	verilator_coverage --write $(COV_DIR)/merged.dat $(HZ_COV_DIR)/*.dat
+	verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log
+	python3 scripts/coverage.py $(COV_DIR)/merged.dat dv/cov/exclusions.txt $(COV_DIR)/report.txt
 
 # -----------------------------------------------------------------------------
 # Protocol models (outside CI)
@@ -81,6 +113,9 @@ formal:
 # -----------------------------------------------------------------------------
 synth:
 	bash syn/run_synth.sh $(BUILD)/synth
+
+pnr:
+	bash syn/run_pnr.sh $(BUILD)/pnr
 
 mutants:
 	bash dv/mutants/run.sh $(BUILD)/mutants

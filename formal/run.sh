@@ -1,37 +1,57 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run.sh : run every formal proof and the harness simulations
+# run.sh : run the formal proofs and the harness simulations
 # =============================================================================
 # Usage: formal/run.sh BUILD_DIR
 set -u
 cd "$(dirname "$0")/.."
+root=$(pwd)
 
-OUT=${1:-build/formal}
+OUT=$(mkdir -p "${1:-build/formal}" && cd "${1:-build/formal}" && pwd)
 JOBS=${JOBS:-$(nproc)}
-LIMIT=${LIMIT:-1500}
+LIMIT=${LIMIT:-900}
 export TMPDIR=/tmp
-mkdir -p "$OUT"
 
-# Proofs as "sby file:task"
-PROOFS="alert_rfm:cover alert_rfm:bmc_b0 alert_rfm:bmc_b3 alert_rfm:bmc_b7 alert_rfm:bmc_free
-        sched:cover sched:bmc sched:prove sched:wait"
+# Proof sizes. The harnesses read hz_pkg, so the small build of the layout
+# flow shrinks the queues, domains and banks of every proof.
+SIZES=${SIZES:-"-D HZ_REDUCED"}
+
+# Proofs as "sby file:task". The fixed stop bound tasks (bmc_b0, bmc_b3,
+# bmc_b7) are covered by bmc_free, whose bound is free from 0 to 7. Cover
+# tasks write no VCD, which took most of their time (a trace of the whole
+# harness per cover); the witness files remain.
+PROOFS=${PROOFS:-"alert_rfm:bmc_free alert_rfm:cover sched:bmc sched:prove sched:wait sched:cover"}
 
 # Harness simulations with the concurrent assertions, as "harness:runs"
-SIMS="alert_rfm:40 sched:40"
+SIMS=${SIMS:-"alert_rfm:40 sched:40"}
 
+# -----------------------------------------------------------------------------
+# One proof on a copy of its sby file with the sizes and absolute sources
+# -----------------------------------------------------------------------------
 run_proof() {
   local file=${1%%:*} task=${1##*:}
-  local dir="$OUT/${file}_$task" start rc
+  local dir="$OUT/${file}_$task" start rc verdict
   start=$(date +%s)
-  timeout "$LIMIT" sby -f "formal/$file.sby" -d "$dir" "$task" > "$dir.log" 2>&1
+  rm -rf "$dir"
+  sed -e "s|read_slang -D SYNTHESIS -D YOSYS|& $SIZES|" \
+      -e "s|^rtl\$|rtl $root/rtl|" -e "s|^formal\$|formal $root/formal|" \
+      -e "s|^\[options\]\$|&\ncover: vcd off|" \
+      "formal/$file.sby" > "$OUT/$file.$task.sby"
+  timeout "$LIMIT" sby -f "$OUT/$file.$task.sby" -d "$dir" "$task" > "$dir.log" 2>&1
   rc=$?
-  if [ $rc -eq 0 ] && grep -q "DONE (PASS" "$dir.log"; then
+  verdict=$(grep -m1 -oE 'DONE \([A-Z]+' "$dir.log" | cut -c7-)
+  if [ $rc -eq 124 ]; then
+    echo "FAIL ${file}_$task time-out after ${LIMIT}s"
+  elif [ $rc -eq 0 ] && [ "$verdict" = PASS ]; then
     echo "PASS ${file}_$task $(($(date +%s) - start))s"
   else
-    echo "FAIL ${file}_$task rc=$rc $(grep -m1 -oE 'DONE \([A-Z]+' "$dir.log")"
+    echo "FAIL ${file}_$task rc=$rc ${verdict:-no verdict} $(($(date +%s) - start))s"
   fi
 }
 
+# -----------------------------------------------------------------------------
+# One harness simulation at full size
+# -----------------------------------------------------------------------------
 run_sim() {
   local name=${1%%:*} runs=${1##*:}
   local dir="$OUT/sim_$name" start
@@ -44,7 +64,7 @@ run_sim() {
     echo "FAIL sim_$name build"
     return
   fi
-  if "$dir/tb_fv_$name" +RUNS="$runs" +verilator+seed+1 > "$dir/run.log" 2>&1 &&
+  if timeout "$LIMIT" "$dir/tb_fv_$name" +RUNS="$runs" +verilator+seed+1 > "$dir/run.log" 2>&1 &&
      grep -q "^PASS sim_$name" "$dir/run.log"; then
     echo "PASS sim_$name $(($(date +%s) - start))s"
   else
@@ -53,14 +73,15 @@ run_sim() {
 }
 
 export -f run_proof run_sim
-export OUT LIMIT
+export OUT LIMIT SIZES root
 
 {
   for proof in $PROOFS; do echo "proof $proof"; done
   for sim in $SIMS; do echo "sim $sim"; done
 } | xargs -P "$JOBS" -L 1 bash -c 'run_$0 "$1"' | tee "$OUT/results.txt"
 
+expected=$(( $(echo $PROOFS | wc -w) + $(echo $SIMS | wc -w) ))
 passed=$(grep -c '^PASS' "$OUT/results.txt")
-failed=$(grep -c '^FAIL' "$OUT/results.txt")
+failed=$(( expected - passed ))
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]

@@ -26,12 +26,13 @@ else
   status=1
 fi
 
-# One top-level test in Verilator, which takes the behavioural flip-flops of
-# the PDK because it cannot run the UDP tables of the cell library
+# One top-level test in Verilator. It cannot run the UDP tables of the cell
+# library, so the flip-flops come from behavioural models.
 test=${GATE_TEST:-single_rw}
 if verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -j "${JOBS:-2}" \
      -CFLAGS -O1 -CFLAGS -std=c++17 -DHZ_REDUCED -Mdir "$out/obj" rtl/hz_pkg.sv "$netlist" \
      "$cells"/asap7sc7p5t_{AO,OA,INVBUF,SIMPLE}_RVT_*.v "$cells/dff.v" "$cells/empty.v" \
+     dv/gate/asap7_dff.v \
      syn/macros/*.v -f dv/tb/tb.f --top-module tb_top -o tb_top > "$out/build.log" 2>&1 &&
    "$out/obj/tb_top" +TEST="$test" +SEED=1 +verilator+seed+1 > "$out/$test.log" 2>&1 &&
    grep -q "^PASS $test" "$out/$test.log"; then

@@ -125,8 +125,9 @@ module tb_gate_reset;
   // ===========================================================================
   // Control outputs
   // ===========================================================================
+  // RLAST travels with the read data, so it is checked only under RVALID
   wire [13+2*DOMAINS-1:0] control = {
-    axi_awready, axi_wready, axi_bvalid, axi_arready, axi_rvalid, axi_rlast,
+    axi_awready, axi_wready, axi_bvalid, axi_arready, axi_rvalid, axi_rvalid & axi_rlast,
     apb_pready, apb_pslverr, cmd0_valid, cmd1_valid, dfi_wrdata_en, dfi_rddata_en,
     1'b0, rd_domain_full, wr_domain_full
   };

@@ -1,0 +1,40 @@
+// =============================================================================
+// hz_cov_bind.sv : cover points bound into the controller top
+// =============================================================================
+
+bind hz_ddr5_mc hz_cov_points u_cov_points (
+  .i_clk                (i_clk),
+  .i_rst_n              (i_rst_n),
+  .i_timing             (timing),
+  .i_ctrl               (ctrl),
+  .i_dom_cfg            (dom_cfg),
+  .i_issued1            (issued1),
+  .i_alert_n            (i_alert_n),
+  .i_episode_active     (episode_active),
+  .i_evt_episode        (evt_episode),
+  .i_act_stop           (act_stop),
+  .i_write_mode         (write_mode),
+  .i_rq_count           (rq_count),
+  .i_wq_count           (wq_count),
+  .i_wq_entry           (wq_entry),
+  .i_wr_dom_at_cap      (wr_dom_at_cap),
+  .i_bank_open          (bank_open),
+  .i_interval_start     (interval_start),
+  .i_throttle_set_valid (throttle_set_valid),
+  .i_dom_at_budget      (dom_at_budget),
+  .i_quota_set_valid    (quota_set_valid),
+  .i_evt_quota_over     (evt_quota_over),
+  .i_evt_alert_periodic (evt_alert_periodic),
+  .i_prd_late           (prd_late),
+  .i_bvalid             (o_axi_bvalid),
+  .i_bready             (i_axi_bready),
+  .i_bresp              (o_axi_bresp),
+  .i_rvalid             (o_axi_rvalid),
+  .i_rready             (i_axi_rready),
+  .i_rresp              (o_axi_rresp),
+  .i_psel               (i_apb_psel),
+  .i_penable            (i_apb_penable),
+  .i_pready             (o_apb_pready),
+  .i_pwrite             (i_apb_pwrite),
+  .i_pslverr            (o_apb_pslverr)
+);
