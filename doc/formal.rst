@@ -107,8 +107,13 @@ stops them one cycle earlier (the last ACT is on the bus 5 + B cycles after the 
 3 Sizes and timing
 ==================
 
-The proofs run at the full sizes of ``hz_pkg`` (64 read and 32 write entries, 64 banks). The queue
-traffic is limited as described in 1.2 rather than the queue depth.
+``make formal`` runs the proofs on the small build of ``hz_pkg`` (build define ``HZ_REDUCED``: 16
+read and 8 write entries, 8 domains, two ranks of two bank groups of two banks), which
+``formal/run.sh`` adds to the ``read_slang`` line of each task. The scheduler harness then keeps
+read entries 0, 1 and 15 and write entries 0 and 7 live, and the ALERT-to-RFM stand-in uses the
+same four banks, with four other banks seeing only rank and set commands. The queue traffic is
+limited as described in 1.2 at both sizes. The harness simulations of section 5 run at the full
+sizes.
 
 The ALERT-to-RFM harness programs the following timing set. Every rule is about a quarter of its
 DDR5-5600 value, and the drain stays the longest rule ahead of PREA, as at the reset timing set
@@ -137,10 +142,35 @@ banks and entries that receive identical inputs (``scorr``).
 4 Results
 =========
 
-``make formal`` runs ``formal/run.sh``, which runs every task below and the two harness
-simulations, prints one PASS or FAIL line each and a closing count, and fails on any failed,
-undecided or erroring task. The following table gives the results and wall-clock times of one run
-with six tasks in parallel on an 8-core machine. A BMC depth counts cycles from reset.
+``make formal`` runs ``formal/run.sh``, which runs the tasks and the two harness simulations in
+parallel (``JOBS``, every core by default), prints one PASS or FAIL line each and a closing count,
+and fails on any failed, undecided, erroring or missing task. Each task is stopped after ``LIMIT``
+seconds (900 by default) and then counts as failed. The script runs each task on a copy of its
+``.sby`` file with the small build define. For the cover tasks the copy also turns off the VCD
+traces and uses bitwuzla instead of yices, because most of their time went into writing a trace
+of the whole harness for each cover point. The fixed stop bound tasks ``bmc_b0``, ``bmc_b3`` and
+``bmc_b7`` are not run by default, because ``bmc_free`` checks every bound from 0 to 7.
+
+The following table gives the results and wall-clock times of the tasks at the small build. They
+were measured one or two tasks at a time on an 8-core machine that other jobs loaded to about 20
+runnable processes, so the times are upper bounds. A BMC depth counts cycles from reset.
+
+======================  ====================  ===================  =========  ========  ==========
+Task                    Properties            Engine               Depth      Result    Time (s)
+======================  ====================  ===================  =========  ========  ==========
+``alert_rfm:bmc_free``  F1, F2, F3, B free    abc scorr, bmc3      40         pass      81
+``alert_rfm:cover``     reachability          smtbmc yices         40         pass      165
+``sched:bmc``           S1, S2, S3            abc scorr, bmc3      40         pass      129
+``sched:prove``         S1, S2, S3            abc scorr, pdr       unbounded  pass      682
+``sched:wait``          S4                    abc scorr, bmc3      50         fail      200
+``sched:cover``         reachability          smtbmc yices         24         time-out  900
+``sched:cover``         reachability          smtbmc bitwuzla      24         time-out  1200
+======================  ====================  ===================  =========  ========  ==========
+
+In the bitwuzla run of ``sched:cover`` the solver reached all five cover points by step 14 within
+1.5 minutes of solver time, and the remaining 18 minutes went into writing the traces. The earlier
+run at full size, with six tasks in parallel on an unloaded 8-core machine, took about 25 minutes,
+and the following table gives its times.
 
 ======================  ====================  ===================  =========  ========  ==========
 Task                    Properties            Engine               Depth      Result    Time (s)
@@ -161,7 +191,8 @@ F1 bound, an RFMab after an ALERT that found maintenance under way, the last ACT
 through after an ALERT, and starving column, ACT and PRE grants and a wait of 8 cycles.
 
 An unbounded proof of F1 to F3 with ``abc pdr`` was tried and had not converged after 50 minutes
-(frame 24), so the ALERT-to-RFM proof is bounded at 40 cycles. This covers the first ALERT after the
+(frame 24) at full size, nor after 25 minutes (frame 18) at the small build, so the ALERT-to-RFM
+proof is bounded at 40 cycles. This covers the first ALERT after the
 post-reset sequence with banks open and writes in flight, and ALERTs around the first refreshes.
 
 4.1 Starvation bound failure

@@ -46,3 +46,71 @@ The paths named in the design review (stage 2 pick, hazard compare, readiness fr
 budget throttle broadcast and the 64-bit counters) are all among the reported units and all meet
 timing before placement. The three reset paths show that the synchronous reset must be buffered
 in layout before the reported slack can be trusted.
+
+3 Small build
+=============
+
+The build define ``HZ_REDUCED`` selects the small sizes of ``hz_pkg`` that the layout flow and the
+formal proofs use. Every other parameter, the data widths and the timing registers keep their
+full-size values. The following table gives the sizes that change.
+
+======================  =========  ==========
+Parameter               Full size  Small build
+======================  =========  ==========
+``NUM_DOMAINS``         16         8
+``NUM_BG``              8          2
+``BANKS_PER_BG``        4          2
+``NUM_BANKS``           64         8
+``RQ_DEPTH``            64         16
+``WQ_DEPTH``            32         8
+======================  =========  ==========
+
+Eight domains is the smallest count at which the activation count RAM keeps its word of eight
+counts, and 16 read and 8 write entries are the smallest depths that still hold the reset read
+and write caps of a domain (16 and 8). Smaller values elaborate with width warnings and a wrong
+reset configuration, so they are not used.
+
+The small build was synthesized with ``HZ_REDUCED=1 bash syn/run_synth.sh`` and gave 119,204
+cells, of which 15,212 are flip-flops and 29 are register-file macros. The worst slack before
+placement was +716 ps at the slow corner. The following table gives the cells of each unit.
+
+==================  ============  ============
+Unit                Small build   Full size
+==================  ============  ============
+``hz_axi_front``    37,005        67,048
+``hz_csr``          27,104        49,954
+``hz_req_queue``    17,179        92,264
+``hz_bank_timing``  16,229        100,297
+``hz_sched``        10,182        106,038
+``hz_dfi_if``       5,035         13,546
+``hz_refresh``      3,156         5,810
+``hz_prac``         3,102         17,854
+==================  ============  ============
+
+The small build is still three times the 40,000 cells that one layout run can take here, because
+the 512-bit read response FIFO of ``hz_axi_front`` (10,799 cells), the per-domain 64-bit counters
+of ``hz_csr`` and the per-domain AR slots do not depend on the queue depths or the bank count.
+``make pnr`` therefore lays out the small build unit by unit, and every unit is below 40,000 cells.
+
+4 Layout
+========
+
+``make pnr`` runs ``syn/run_pnr.sh``, which uses the stock OpenROAD flow with ``syn/config.mk``
+and ``syn/constraint.sdc`` for every run. ``HZ_REDUCED=1`` selects the small build and
+``HZ_UNIT`` names the top module of the run. The script does the following:
+
+#. It synthesizes the whole small build and simulates the netlist (``syn/gate_sim.sh``).
+   Icarus runs ``dv/gate/tb_gate_reset.sv`` with the PDK's own cell models, so every flip-flop
+   starts at X, and fails if any control output (valid, ready and enable outputs, PSLVERR, the
+   domain-full outputs, and RLAST under RVALID) is unknown in the 64 cycles after reset.
+   Verilator then runs the top-level test ``single_rw`` on the same netlist. Verilator cannot run
+   the UDP tables of the cell library, so the flip-flops come from the PDK's ``dff.v`` and from
+   ``dv/gate/asap7_dff.v``.
+#. It runs the flow to the final layout for each unit, writes ``signoff.rpt`` with
+   ``syn/signoff.tcl`` and checks it with ``scripts/check_pnr.py``.
+
+The check fails when a report or one of its sections is missing, and unless every signal net with
+two or more pins carries a wire, the last iteration of the detailed router ends with no DRC
+violation, and the setup and hold slack at 350 MHz are non-negative at the slow (``WC``) and fast
+(``BC``) corners, with the extracted parasitics of ``6_final.spef``. Every input and output port
+has separate minimum and maximum delays (section 1).

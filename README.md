@@ -53,12 +53,21 @@ The checks use Verilator, slang, Yosys, SymbiYosys, Rumur and the OpenROAD flow 
 | `make lint` | Verilator `-Wall` and slang on the whole design |
 | `make elab` | Yosys elaboration: no latch, logic loop, undriven or multiply driven net |
 | `make test` | unit tests and top-level tests on fixed seeds, with the closing count |
+| `make coverage` | line and branch coverage of `rtl/` from the last `make test`, at least 90 percent each, and the cover points of `dv/cov/` |
 | `make mutants` | the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy |
-| `make formal` | SymbiYosys proofs (outside CI, about 25 minutes) |
+| `make formal` | SymbiYosys proofs at the small sizes and the harness simulations |
 | `make model` | Murphi models (outside CI) |
 | `make synth` | full-size synthesis and slow-corner timing (outside CI) |
+| `make pnr` | layout of the small build, its sign-off checks and the netlist simulations (outside CI) |
 
-CI runs `bash .ci/run`, which calls `make lint`, `make elab`, `make test` and `make mutants`.
+The test binaries are built with coverage, so `make coverage` reads the data of the preceding
+`make test` and runs it first only when there is none. `COVERAGE=0` builds them without it.
+The build define `HZ_REDUCED` selects the small sizes of `hz_pkg` (8 domains, 2 bank groups of
+2 banks per rank, 16 read and 8 write entries), which `make formal` and `make pnr` use.
+
+CI runs `bash .ci/run`, which installs the Debian packages it needs, starts `make formal` in the
+background and then calls `make lint`, `make elab`, `make test`, `make coverage` and
+`make mutants`.
 
 ## Measured results
 
@@ -78,8 +87,8 @@ The figures below were measured by `make test` (top-level tests named in the tab
 | Activations per (domain, bank) per interval | never above the budget | exact | `budget_word` |
 | Full-size synthesis, slow corner, before placement, previous scheduler and refresh revision | 2857 ps | worst slack +281 ps, 452,816 cells | `make synth` |
 
-The last run of `bash .ci/run` on a clean clone took 21 minutes on 8 cores. `make test` gave 371
-passed, 0 failed and 7 known failures, and `make mutants` killed 29 of the 30 planted faults. The
+The last run of `bash .ci/run` on a clean clone, before coverage and formal joined CI, took 21
+minutes on 8 cores. `make test` gave 371 passed, 0 failed and 7 known failures, and `make mutants` killed 29 of the 30 planted faults. The
 survivor (M27) is waived as equivalent, with its reason in `dv/mutants/waivers.txt`.
 
 ## Known issues
@@ -109,5 +118,7 @@ fail CI. The other items are weaknesses or features that are not built yet.
   bank set is checked by the RTL's own assertions, not by the model.
 - An ACT in the two cycles before an interval boundary is not counted against the budget, so a
   domain can exceed its budget by one ACT per bank in an interval.
-- `make pnr`, the coverage target and the formal target in CI are not built yet. The design is far
-  above the 40,000 cells that one layout run can take.
+- The small build is 119,204 cells, three times the 40,000 cells that one layout run can take, so
+  `make pnr` lays it out unit by unit (doc/synthesis.rst). No layout has completed yet.
+- The cover task of the scheduler harness does not finish within the formal time limit, because
+  writing its traces takes most of the time (doc/formal.rst).
