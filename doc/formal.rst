@@ -145,10 +145,9 @@ banks and entries that receive identical inputs (``scorr``).
 ``make formal`` runs ``formal/run.sh``, which runs the tasks and the two harness simulations in
 parallel (``JOBS``, every core by default), prints one PASS or FAIL line each and a closing count,
 and fails on any failed, undecided, erroring or missing task. Each task is stopped after ``LIMIT``
-seconds (900 by default) and then counts as failed. The script runs each task on a copy of its
+seconds (1200 by default) and then counts as failed. The script runs each task on a copy of its
 ``.sby`` file with the small build define. For the cover tasks the copy also turns off the VCD
-traces and uses bitwuzla instead of yices, because most of their time went into writing a trace
-of the whole harness for each cover point. The fixed stop bound tasks ``bmc_b0``, ``bmc_b3`` and
+traces, which take minutes per cover point for the whole harness. The witness files remain. The fixed stop bound tasks ``bmc_b0``, ``bmc_b3`` and
 ``bmc_b7`` are not run by default, because ``bmc_free`` checks every bound from 0 to 7.
 
 The following table gives the results and wall-clock times of the tasks at the small build. They
@@ -164,11 +163,13 @@ Task                    Properties            Engine               Depth      Re
 ``sched:prove``         S1, S2, S3            abc scorr, pdr       unbounded  pass      682
 ``sched:wait``          S4                    abc scorr, bmc3      50         fail      200
 ``sched:cover``         reachability          smtbmc yices         24         time-out  900
-``sched:cover``         reachability          smtbmc bitwuzla      24         time-out  1200
 ======================  ====================  ===================  =========  ========  ==========
 
-In the bitwuzla run of ``sched:cover`` the solver reached all five cover points by step 14 within
-1.5 minutes of solver time, and the remaining 18 minutes went into writing the traces. The earlier
+``sched:cover`` had reached four of its five cover points (by step 8) when it was stopped. The
+solver is the limit there: with bitwuzla it reached all five by step 14 within 1.5 minutes of
+solver time, but bitwuzla then took 18 minutes to write the traces, and it took longer than 15
+minutes on ``alert_rfm:cover`` for the same reason. Both cover tasks therefore stay on yices. The
+earlier
 run at full size, with six tasks in parallel on an unloaded 8-core machine, took about 25 minutes,
 and the following table gives its times.
 

@@ -9,7 +9,7 @@ root=$(pwd)
 
 OUT=$(mkdir -p "${1:-build/formal}" && cd "${1:-build/formal}" && pwd)
 JOBS=${JOBS:-$(nproc)}
-LIMIT=${LIMIT:-900}
+LIMIT=${LIMIT:-1200}
 export TMPDIR=/tmp
 
 # Proof sizes. The harnesses read hz_pkg, so the small build of the layout
@@ -18,10 +18,8 @@ SIZES=${SIZES:-"-D HZ_REDUCED"}
 
 # Proofs as "sby file:task". The fixed stop bound tasks (bmc_b0, bmc_b3,
 # bmc_b7) are covered by bmc_free, whose bound is free from 0 to 7. Cover
-# tasks write no VCD, which took most of their time (a trace of the whole
-# harness per cover), and run on bitwuzla, which reached every cover point
-# of both harnesses in a fraction of the time of yices. The witness files
-# remain.
+# tasks write no VCD, which takes minutes per cover point for the whole
+# harness. The witness files remain.
 PROOFS=${PROOFS:-"alert_rfm:bmc_free alert_rfm:cover sched:bmc sched:prove sched:wait sched:cover"}
 
 # Harness simulations with the concurrent assertions, as "harness:runs"
@@ -37,7 +35,7 @@ run_proof() {
   rm -rf "$dir"
   sed -e "s|read_slang -D SYNTHESIS -D YOSYS|& $SIZES|" \
       -e "s|^rtl\$|rtl $root/rtl|" -e "s|^formal\$|formal $root/formal|" \
-      -e "s|^\[options\]\$|&\ncover: vcd off|" -e "s|^cover: smtbmc yices\$|cover: smtbmc bitwuzla|" \
+      -e "s|^\[options\]\$|&\ncover: vcd off|" \
       "formal/$file.sby" > "$OUT/$file.$task.sby"
   timeout "$LIMIT" sby -f "$OUT/$file.$task.sby" -d "$dir" "$task" > "$dir.log" 2>&1
   rc=$?
