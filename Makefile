@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, elaboration, simulation, models and synthesis
+# Makefile : lint, elaboration, simulation, coverage, proofs and layout
 # =============================================================================
 
 SHELL      := /bin/bash
