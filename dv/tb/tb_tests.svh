@@ -1125,7 +1125,7 @@ function automatic reg_kind_e reg_info(logic [APB_ADDR_W-1:0] addr, output logic
       return RK_SH;
     end
     'h00C: begin
-      mask = 32'hF07;
+      mask = 32'hF0F;
       return RK_STATUS;
     end
     'h010: begin
@@ -1157,6 +1157,11 @@ function automatic reg_kind_e reg_info(logic [APB_ADDR_W-1:0] addr, output logic
       reset = 32'h520;
       mask  = 32'hFFFF;
       return RK_CFG;
+    end
+    'h028: begin
+      reset = 32'h4;
+      mask  = 32'hF;
+      return RK_SH;
     end
     'h03C: begin
       reset = ID_VALUE;
@@ -1191,6 +1196,11 @@ function automatic reg_kind_e reg_info(logic [APB_ADDR_W-1:0] addr, output logic
       'hC: begin
         reset = 32'h400;
         mask  = 32'hFFFF;
+        return RK_SH;
+      end
+      'h10: begin
+        reset = 32'h1 + 32'h1_0000 * ((word - 'h200) / 'h20 % 4);
+        mask  = 32'h0007_00FF;
         return RK_SH;
       end
       default: return RK_NONE;
@@ -1240,8 +1250,8 @@ task automatic t_reg_reset();
     check(!slverr && data == ID_VALUE, $sformatf(
           "ID read at %h: expected %h, seen %h", REG_ID + i, ID_VALUE, data));
   end
-  apb_read(12'h02B, data, slverr);
-  check(slverr && data == 0, "unmapped read 02B: expected PSLVERR and 0");
+  apb_read(12'h02F, data, slverr);
+  check(slverr && data == 0, "unmapped read 02F: expected PSLVERR and 0");
 
   // Again after a reset that follows programming
   csr_write(REG_SCHED, 32'h0002_0410);
@@ -1291,6 +1301,10 @@ task automatic t_reg_access();
       if (a == 'h01C && data[10:8] == 3'd4 && expected[10:8] > 3'd4) expected[10:8] = 3'd4;
       // A reserved RFM_COUNT of 3 is stored as 2
       if (a == 'h018 && expected[9:8] == 2'd3) expected[9:8] = 2'd2;
+      // ROT_LEN keeps 1 to 8 and QUOTA at least 1
+      if (a == 'h028 && expected[3:0] == 4'd0) expected[3:0] = 4'd1;
+      if (a == 'h028 && expected[3:0] > 4'd8) expected[3:0] = 4'd8;
+      if (a >= 'h200 && (a & 'h1F) == 'h10 && expected[7:0] == 8'd0) expected[7:0] = 8'd1;
       check(!slverr && data == expected, $sformatf(
             "read back %h after writing %h: expected %h, seen %h", a, pattern, expected, data));
     end
@@ -1317,7 +1331,7 @@ task automatic t_reg_access();
   // Unmapped writes
   for (int i = 0; i < 6; i++) begin
     logic [APB_ADDR_W-1:0] addr;
-    addr = (i == 0) ? 12'h028 : (i == 1) ? 12'h0B4 : (i == 2) ? 12'h210 : (i == 3) ? 12'h428 :
+    addr = (i == 0) ? 12'h02C : (i == 1) ? 12'h0B4 : (i == 2) ? 12'h214 : (i == 3) ? 12'h428 :
         (i == 4) ? 12'h818 : 12'hFFC;
     apb_write(addr, 32'hFFFF_FFFF, slverr);
     check(slverr, $sformatf("unmapped write %h: expected PSLVERR", addr));
