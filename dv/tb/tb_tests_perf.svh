@@ -46,6 +46,7 @@ longint unsigned perf_wr_cols      [NUM_DOMAINS];
 longint unsigned perf_acts         [NUM_DOMAINS];
 longint unsigned perf_w_beats      [NUM_DOMAINS];
 longint unsigned perf_w_stall;
+longint unsigned perf_w_stall_taken;
 longint unsigned perf_cols;
 longint unsigned perf_wq_peak      [NUM_DOMAINS];
 
@@ -78,6 +79,21 @@ int unsigned     perf_w_beat;
 longint signed   perf_worst_wait   [NUM_DOMAINS]                                      [2];
 longint unsigned perf_unmatched;
 
+// Where the data bus goes, for the breakdown of a bandwidth loss
+longint unsigned perf_bus_idle;
+longint unsigned perf_idle_turn;
+longint unsigned perf_idle_episode;
+longint unsigned perf_idle_refresh;
+longint unsigned perf_turns;
+longint unsigned perf_ar_held;
+longint unsigned perf_aw_held;
+longint unsigned perf_ar_attacker;
+longint unsigned perf_throttled_wr;
+longint signed   perf_rank_busy_end [NUM_RANKS];
+longint signed   perf_alert_low_end;
+int              perf_last_dir;
+longint signed   perf_last_col;
+
 // Read return per ID
 perf_ar_t        perf_ar_order     [NUM_IDS]                                          [$];
 longint signed   perf_id_last_r    [NUM_IDS];
@@ -88,6 +104,7 @@ function automatic void perf_clear();
   perf_enabled    = 0;
   perf_grid_start = -1;
   perf_w_stall    = 0;
+  perf_w_stall_taken = 0;
   perf_cols       = 0;
   perf_interval   = -1;
   perf_pairs_over = 0;
@@ -121,6 +138,19 @@ function automatic void perf_clear();
   for (int d = 0; d < NUM_DOMAINS; d++) begin
     for (int b = 0; b < NUM_BANKS; b++) perf_throttle_end[d][b] = -1;
   end
+  perf_bus_idle      = 0;
+  perf_idle_turn     = 0;
+  perf_idle_episode  = 0;
+  perf_idle_refresh  = 0;
+  perf_turns         = 0;
+  perf_ar_held       = 0;
+  perf_aw_held       = 0;
+  perf_ar_attacker   = 0;
+  perf_throttled_wr  = 0;
+  perf_alert_low_end = -1;
+  perf_last_dir      = -1;
+  perf_last_col      = -1;
+  for (int r = 0; r < NUM_RANKS; r++) perf_rank_busy_end[r] = -1;
 endfunction
 
 initial perf_clear();
@@ -130,15 +160,19 @@ function automatic int unsigned perf_addr_bank(addr_t addr);
 endfunction
 
 // Wait of a request as the scheduler specification counts it, restarted by
-// every maintenance block of its rank and every throttled interval of its pair
-function automatic longint signed perf_wait(perf_req_t req, longint signed now);
+// every maintenance block of its rank and every throttled interval of its pair.
+// A request served before its pair's throttle ends was served by the ACT that
+// reached the budget, or was a row hit, so that throttle does not restart it.
+// A request still pending inside a throttle counts no wait.
+function automatic longint signed perf_wait(perf_req_t req, longint signed now, bit pending = 0);
   longint signed start;
   longint signed restart;
   start = req.arrival;
   restart = perf_block_end[req.bank >> 5];
   if (restart > start) start = restart;
   restart = perf_throttle_end[req.domain][req.bank];
-  if (restart > start) start = restart;
+  if (restart > now && pending) return 0;
+  if (restart > start && restart <= now) start = restart;
   return (now > start) ? now - start : 0;
 endfunction
 
@@ -183,9 +217,9 @@ function automatic longint signed perf_oldest_pending(int unsigned domain, bit i
   foreach (perf_pending[key]) begin
     if (key[BLOCK_ADDR_W] != is_write) continue;
     foreach (perf_pending[key][i]) begin
-      if (perf_pending[key][i].domain == domain && perf_wait(perf_pending[key][i], cycle) > oldest)
-      begin
-        oldest = perf_wait(perf_pending[key][i], cycle);
+      if (perf_pending[key][i].domain == domain && perf_wait(perf_pending[key][i], cycle, 1) >
+          oldest) begin
+        oldest = perf_wait(perf_pending[key][i], cycle, 1);
       end
     end
   end
@@ -342,6 +376,11 @@ always @(posedge clk) begin
       perf_aw_order.push_back(burst);
     end
     if (axi_wvalid && !axi_wready) perf_w_stall++;
+    if (axi_wvalid && !axi_wready && perf_aw_order.size() != 0) perf_w_stall_taken++;
+    if (axi_arvalid && !axi_arready) perf_ar_held++;
+    if (axi_arvalid && !axi_arready && axi_aruser == 0) perf_ar_attacker++;
+    if (axi_awvalid && !axi_awready) perf_aw_held++;
+    perf_classify_bus();
     if (axi_wvalid && axi_wready) perf_note_w();
     if (axi_arvalid && axi_arready) perf_note_ar();
     if (axi_rvalid && axi_rready) perf_note_r();
@@ -371,6 +410,47 @@ always @(posedge clk) begin
   end
 end
 
+// Idle data-bus cycles by the most likely cause: the gap of a direction
+// switch, an ALERT episode (ALERT_n low or an RFMab within tRFM), a refresh
+// (REFab or REFsb within tRFC), or other
+function automatic void perf_classify_bus();
+  bit busy;
+  if (!dut_alert_n) perf_alert_low_end = cycle;
+  if (cmd1_valid && (cmd_e'(cmd1_type) == CMD_RFMAB)) begin
+    perf_rank_busy_end[cmd1_rank] = cycle + perf_cycles_of(cfg_timing.t_rfm);
+    perf_alert_low_end = cycle + perf_cycles_of(cfg_timing.t_rfm);
+  end
+  if (cmd1_valid && (cmd_e'(cmd1_type) == CMD_REFAB)) begin
+    perf_rank_busy_end[cmd1_rank] = cycle + perf_cycles_of(cfg_timing.t_rfc1);
+  end
+  if (cmd1_valid && (cmd_e'(cmd1_type) == CMD_REFSB)) begin
+    perf_rank_busy_end[cmd1_rank] = cycle + perf_cycles_of(cfg_timing.t_rfcsb);
+  end
+  if (fabric.master[0].wr_q.size() != 0 || perf_w_beats[0] != perf_wr_cols[0]) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (perf_throttle_end[0][b] > cycle) begin
+        perf_throttled_wr++;
+        break;
+      end
+    end
+  end
+  busy = cmd0_valid && is_col_cmd(cmd_e'(cmd0_type));
+  if (busy) begin
+    int dir;
+    dir = is_write_cmd(cmd_e'(cmd0_type)) ? 1 : 0;
+    if (perf_last_dir >= 0 && dir != perf_last_dir) begin
+      perf_turns++;
+      if (perf_last_col >= 0) perf_idle_turn += cycle - perf_last_col - 1;
+    end
+    perf_last_dir = dir;
+    perf_last_col = cycle;
+    return;
+  end
+  perf_bus_idle++;
+  if (perf_alert_low_end >= cycle) perf_idle_episode++;
+  else if (perf_rank_busy_end[0] >= cycle || perf_rank_busy_end[1] >= cycle) perf_idle_refresh++;
+endfunction
+
 // =============================================================================
 // Common steps
 // =============================================================================
@@ -380,6 +460,7 @@ longint unsigned perf_win_acts [NUM_DOMAINS];
 longint unsigned perf_win_stall;
 longint signed   perf_win_cycles;
 int unsigned     perf_win_episodes;
+longint unsigned perf_win_break [10];
 
 // Column commands per domain over the next length cycles
 task automatic perf_window(longint signed length);
@@ -389,6 +470,7 @@ task automatic perf_window(longint signed length);
   longint unsigned stall_start;
   longint signed   start;
   int unsigned     episode_start;
+  longint unsigned break_start [10];
   for (int d = 0; d < NUM_DOMAINS; d++) begin
     rd_start[d]  = perf_rd_cols[d];
     wr_start[d]  = perf_wr_cols[d];
@@ -397,7 +479,10 @@ task automatic perf_window(longint signed length);
   stall_start   = perf_w_stall;
   episode_start = mon.episodes;
   start = cycle;
+  perf_break_snapshot(break_start);
   clocks(int'(length));
+  perf_break_snapshot(perf_win_break);
+  for (int i = 0; i < 10; i++) perf_win_break[i] -= break_start[i];
   for (int d = 0; d < NUM_DOMAINS; d++) begin
     perf_win_rd[d]   = perf_rd_cols[d] - rd_start[d];
     perf_win_wr[d]   = perf_wr_cols[d] - wr_start[d];
@@ -407,6 +492,23 @@ task automatic perf_window(longint signed length);
   perf_win_episodes = mon.episodes - episode_start;
   perf_win_cycles   = cycle - start;
 endtask
+
+function automatic void perf_break_snapshot(output longint unsigned values[10]);
+  values = '{perf_bus_idle, perf_idle_turn, perf_idle_episode, perf_idle_refresh, perf_turns,
+             perf_ar_held, perf_aw_held, perf_ar_attacker, perf_throttled_wr,
+             perf_w_stall_taken};
+endfunction
+
+// Breakdown of the last window's idle data-bus cycles and port holds
+function automatic void perf_print_breakdown(string name);
+  $display("%s: idle bus %0d cycles: %0d in direction switches (%0d switches), %0d in ALERT episodes, %0d in refresh, %0d other",
+           name, perf_win_break[0], perf_win_break[1], perf_win_break[4], perf_win_break[2],
+           perf_win_break[3], longint'(perf_win_break[0]) - longint'(perf_win_break[1]) -
+           longint'(perf_win_break[2]) - longint'(perf_win_break[3]));
+  $display("%s: AR held %0d cycles (%0d of them domain 0), AW held %0d, W stalled %0d (%0d after its AW was taken), domain 0 writes queued while throttled %0d cycles",
+           name, perf_win_break[5], perf_win_break[7], perf_win_break[6], perf_win_stall,
+           perf_win_break[9], perf_win_break[8]);
+endfunction
 
 function automatic longint unsigned perf_win_sum(int unsigned first, int unsigned last);
   longint unsigned total;
@@ -582,11 +684,13 @@ endtask
 // =============================================================================
 // hammer_budget, hammer_nobudget: one domain hammers a row at threshold 64
 // =============================================================================
-// Domain 0 attacks and domains 1 to 3 read at random. The same victim traffic
-// is measured first without the attacker and then with it. The specification
-// states no budget for the 85 percent target, so PERF_BUDGET_SPEC is used
-// unless +HAMMER_BUDGET=N is given. The run without a budget is reported only,
-// because missing the target there is the expected result.
+// Domain 0 attacks and domains 1 to 3 read at random. The victims' baseline
+// is their bandwidth with the attacker idle. hammer_spread reports, beside it,
+// a run in which the attacker sends the same requests spread over rows and
+// banks, on the same seed. The budget is PERF_BUDGET_SPEC unless
+// +HAMMER_BUDGET=N is given. +VICTIM_WEIGHT=N gives each victim that weight
+// against the attacker's weight of 1. +REPORT_ONLY=1 reports the figure
+// without checking it, for the runs that the specification only reports.
 task automatic perf_victims(int unsigned count);
   for (int d = 1; d < 4; d++) begin
     tb_rng rng;
@@ -595,55 +699,68 @@ task automatic perf_victims(int unsigned count);
   end
 endtask
 
-// One read or burst outstanding at a time, so every read finds the row closed
-function automatic void perf_attacker(string mode, addr_t target, int unsigned count);
+// One read or burst outstanding at a time, so every read finds the row closed.
+// With spread set, every request goes to a random row and bank instead.
+function automatic void perf_attacker(string mode, addr_t target, int unsigned count, bit spread);
   tb_axi_master m;
   tb_rng        rng;
-  m   = fabric.master[0];
-  rng = new(seed * 3001 + 7);
+  tb_rng        place;
+  m     = fabric.master[0];
+  rng   = new(seed * 3001 + 7);
+  place = new(seed * 3011 + 5);
   m.rd_limit = 1;
   m.wr_limit = 1;
   if (mode == "single") begin
-    m.gen_hammer('{target}, count, 0);
+    for (int unsigned i = 0; i < count; i++) begin
+      m.add(0, spread ? perf_random_addr(place) : target, 1, 6, BURST_INCR, 0);
+    end
     return;
   end
 
   // Single reads mixed with read bursts and with write bursts, some of them
   // longer than the write cap
   for (int unsigned i = 0; i < count; i++) begin
+    addr_t addr;
+    addr = spread ? perf_random_addr(place) & ~addr_t'(12'hFFF) : target;
     case (i % 8)
-      6: m.add(0, target, rng.range(4, 16), 6, BURST_INCR, 1);
-      7: m.add(0, target, rng.range(2, 8), 6, BURST_FIXED, 2);
-      default: m.add(0, target, 1, 6, BURST_INCR, 0);
+      6: m.add(0, addr, rng.range(4, 16), 6, BURST_INCR, 1);
+      7: m.add(0, addr, rng.range(2, 8), 6, BURST_FIXED, 2);
+      default: m.add(0, addr, 1, 6, BURST_INCR, 0);
     endcase
     if (i % 8 == 0) begin
       int unsigned beats;
       beats = rng.chance(50) ? rng.range(2, int'(cfg_wr_cap[0])) : rng.range(12, 16);
-      m.add(1, target + addr_t'(BLOCK_BYTES * rng.range(0, 1)), beats, 6, BURST_INCR, 3, 20);
+      m.add(1, addr + addr_t'(BLOCK_BYTES * rng.range(0, 1)), beats, 6, BURST_INCR, 3, 20);
     end
   end
 endfunction
 
-task automatic t_hammer_bandwidth(bit with_budget);
+task automatic t_hammer_bandwidth(bit with_budget, bit spread_only = 0);
   string           mode;
   string           name;
   int              budget;
+  int              victim_weight;
+  int              report_only;
   longint signed   window;
   longint unsigned base      [NUM_DOMAINS];
   longint unsigned attacked  [NUM_DOMAINS];
   longint unsigned base_total;
+  longint unsigned spread_total;
   longint unsigned attacked_total;
   real             keep;
   addr_t           target;
 
   if (!$value$plusargs("ATTACK=%s", mode)) mode = "single";
   if (!$value$plusargs("HAMMER_BUDGET=%d", budget)) budget = PERF_BUDGET_SPEC;
+  if (!$value$plusargs("VICTIM_WEIGHT=%d", victim_weight)) victim_weight = 1;
+  if (!$value$plusargs("REPORT_ONLY=%d", report_only)) report_only = 0;
   if (!with_budget) budget = 0;
-  name = with_budget ? "hammer_budget" : "hammer_nobudget";
+  name = spread_only ? "hammer_spread" : with_budget ? "hammer_budget" : "hammer_nobudget";
   cfg_refresh   = 1;
   cfg_budget[0] = 8'(budget);
+  for (int d = 1; d < 4; d++) cfg_weight[d] = 8'(victim_weight);
   window = PERF_WINDOW_REFI * perf_refi();
-  watchdog_limit = 300000;
+  watchdog_limit = 400000;
   target = make_addr(0, 0, 0, 777, 0);
   power_on();
   dut_setup();
@@ -658,12 +775,31 @@ task automatic t_hammer_bandwidth(bit with_budget);
   perf_check_backlog(1, 3, name);
   for (int d = 0; d < NUM_DOMAINS; d++) base[d] = perf_win_rd[d] + perf_win_wr[d];
   base_total = perf_win_sum(1, 3);
+  perf_print_breakdown({name, " unattacked"});
   perf_drain();
+
+  if (spread_only) begin
+    test_phase = "spread window";
+    perf_victims(int'(window + PERF_WARMUP) / 2);
+    perf_attacker(mode, target, 100000, 1);
+    clocks(PERF_WARMUP);
+    perf_window(window);
+    perf_check_backlog(0, 3, name);
+    spread_total = perf_win_sum(1, 3);
+    $display("%s: attack %s spread over rows and banks, budget %0d, victim weight %0d against 1",
+             name, mode, budget, victim_weight);
+    $display("%s: victims unattacked %0.3f, with the spread attacker %0.3f of the bus, kept %0.3f of unattacked, attacker %0.3f of the bus",
+             name, real'(base_total) / real'(window), perf_rate(spread_total),
+             real'(spread_total) / real'(base_total), perf_rate(perf_win_sum(0, 0)));
+    perf_print_breakdown({name, " spread"});
+    perf_drain();
+    return;
+  end
 
   // Three intervals first, for the row counts to reach their steady state
   test_phase = "attacked window";
   perf_victims(int'(window + 4 * perf_refi()) / 2);
-  perf_attacker(mode, target, 100000);
+  perf_attacker(mode, target, 100000, 0);
   clocks(int'(3 * perf_refi()));
   perf_window(window);
   perf_check_backlog(0, 3, name);
@@ -671,7 +807,8 @@ task automatic t_hammer_bandwidth(bit with_budget);
   attacked_total = perf_win_sum(1, 3);
 
   keep = real'(attacked_total) / real'(base_total);
-  $display("%s: attack %s, budget %0d, window %0d cycles", name, mode, budget, window);
+  $display("%s: attack %s, budget %0d, victim weight %0d against 1, window %0d cycles", name, mode,
+           budget, victim_weight, window);
   $display("%s: victims unattacked %0.3f, attacked %0.3f of the bus, kept %0.3f", name,
            real'(base_total) / real'(window), real'(attacked_total) / real'(window), keep);
   for (int d = 1; d < 4; d++) begin
@@ -681,17 +818,20 @@ task automatic t_hammer_bandwidth(bit with_budget);
   $display("%s: attacker %0.3f of the bus, one ACT per %0.1f cycles, %0d ALERT episodes in the window",
            name, real'(attacked[0]) / real'(window), real'(window) / real'(perf_win_acts[0] + 1),
            perf_win_episodes);
+  perf_print_breakdown({name, " hammer"});
   check(perf_win_episodes != 0 || with_budget,
         "no ALERT episode in the window, so the attack did not take place");
-  if (with_budget) begin
+  if (with_budget && report_only == 0) begin
     check(keep >= PERF_KEEP_TARGET, $sformatf(
-          "victim bandwidth at budget %0d: expected at least %0.2f of unattacked, seen %0.3f",
+          "victim bandwidth at budget %0d, attack %s, victim weight %0d: expected at least %0.2f of unattacked, seen %0.3f",
           budget,
+          mode,
+          victim_weight,
           PERF_KEEP_TARGET,
           keep
           ));
   end else if (keep < PERF_KEEP_TARGET) begin
-    $display("%s: below %0.2f without a budget, which is expected and not a failure", name,
+    $display("%s: below %0.2f in a run that is reported only, not a failure", name,
              PERF_KEEP_TARGET);
   end
   perf_drain();
@@ -762,7 +902,8 @@ endtask
 // No bandwidth target is stated for writes. Every domain must be served within
 // its starvation bound. A domain at its write cap with a live write switches
 // the direction to write for at least the hold time, so the writer is also
-// expected to be served before its entries turn starving.
+// expected to be served well before its entries turn starving. No figure is
+// stated for how early, so half the threshold is used.
 task automatic t_write_stream();
   longint signed   window;
   longint unsigned writes;
@@ -789,10 +930,12 @@ task automatic t_write_stream();
   perf_window(window);
   perf_check_backlog(0, 3, "write_stream");
   writes = perf_win_wr[3];
-  $display("write_stream: write bandwidth %0.3f (%0d WR in %0d cycles), W stall cycles %0d (%0.3f)",
-           perf_rate(writes), writes, perf_win_cycles, perf_win_stall, perf_rate(perf_win_stall));
+  $display("write_stream: write bandwidth %0.3f (%0d WR in %0d cycles), W stall cycles %0d (%0.3f), %0d of them after the AW was taken",
+           perf_rate(writes), writes, perf_win_cycles, perf_win_stall, perf_rate(perf_win_stall),
+           perf_win_break[9]);
   $display("write_stream: read utilization %0.3f, domain 3 ACTs %0d of which %0d closed unused",
            perf_rate(perf_win_sum(0, 2)), perf_win_acts[3], perf_acts_unused[3]);
+  perf_print_breakdown("write_stream");
   for (int d = 0; d < 4; d++) begin
     bit is_write;
     longint signed worst;
@@ -809,8 +952,8 @@ task automatic t_write_stream();
           ));
   end
   check(writes != 0, "no write of the streaming domain was served inside the window");
-  check(perf_worst(3, 1) < int'(cfg_starve[3]), $sformatf(
-        "writes of domain 3 at its write cap: expected served before the starvation threshold of %0d cycles, seen a wait of %0d",
+  check(perf_worst(3, 1) < int'(cfg_starve[3]) / 2, $sformatf(
+        "writes of domain 3 at its write cap: expected served within half the starvation threshold of %0d cycles, seen a wait of %0d",
         cfg_starve[3],
         perf_worst(3, 1)
         ));
@@ -886,29 +1029,69 @@ endtask
 // =============================================================================
 // shared_id_throttle: a throttled domain shares an AXI ID with another
 // =============================================================================
-// Domain 0 reads new rows of one bank with budget 1, so each of its reads
-// waits for the next interval. Domain 1 reads with the same ID and with an ID
-// of its own. A read of domain 1 on the shared ID may wait for the R beat
-// ahead of it, and past that point it must return within PERF_ID_SLACK
-// cycles, which covers an unloaded read, one refresh and one row cycle.
+// Domain 0 reads new rows of one bank with a small budget, so its reads wait
+// for the next interval. Domain 1 reads with the same ID and with an ID of its
+// own. A read of domain 1 on the shared ID may wait for the R beat ahead of
+// it, and past that point it must return within PERF_ID_SLACK cycles, which
+// covers an unloaded read, one refresh and one row cycle, plus the ABO term
+// of the starvation bound when ALERT episodes are injected. Every request
+// must complete. The knobs are +SIT_BUDGET=N, +SIT_SAME_BANK=1,
+// +SIT_POSTPONE=N, +SIT_PULLIN=N, +SIT_ALERT=N (an ALERT raised every N
+// cycles, ranks alternating) and +SIT_PERIODIC=1.
+longint signed sit_alert_stop;
+
+// Raise ALERT_n on one rank through the DRAM model, so that its release rules
+// apply. Falls in periodic mode are exempt from the demand bound.
+task automatic perf_raise_alert(int rank, bit periodic_mode);
+  tb_dram_pkg::tb_dram_core core;
+  core                         = u_dram.model();
+  core.prac.asserted[rank]     = 1'b1;
+  core.prac.rfm_received[rank] = 0;
+  core.prac.release_wait[rank] = 1'b0;
+  if (!periodic_mode) return;
+  @(negedge clk);
+  @(negedge clk);
+  if (core.prac.wire_low && !core.prac.waived) begin
+    core.prac.waived = 1'b1;
+    mon.alert_wait   = 1'b0;
+  end
+endtask
+
 task automatic t_shared_id_throttle();
   localparam int SHARED_ID = 5;
   tb_rng         rng;
   longint signed worst;
   longint signed bound;
+  longint signed slack;
+  int            budget;
+  int            value;
+  int            alert_every;
+  bit            periodic_mode;
+  int unsigned   d1_reads;
+  logic [31:0]   status;
 
+  if (!$value$plusargs("SIT_BUDGET=%d", budget)) budget = 1;
+  if (!$value$plusargs("SIT_ALERT=%d", alert_every)) alert_every = 0;
+  periodic_mode = $test$plusargs("SIT_PERIODIC=1");
   cfg_refresh   = 1;
-  cfg_budget[0] = 8'd1;
+  cfg_budget[0] = 8'(budget);
+  cfg_periodic  = periodic_mode;
+  if ($test$plusargs("SIT_SAME_BANK=1")) cfg_same_bank = 1;
+  if ($value$plusargs("SIT_POSTPONE=%d", value)) cfg_ref_postpone = 3'(value);
+  if ($value$plusargs("SIT_PULLIN=%d", value)) cfg_ref_pullin = 3'(value);
+  watchdog_limit = 300000;
   power_on();
   dut_setup();
-  perf_budget_limit[0] = 1;
+  perf_budget_limit[0] = budget;
   rng = new(seed * 6007);
 
+  // Periodic mode also holds domain 1 to its quota, so it sends fewer reads
+  d1_reads = periodic_mode ? 120 : 600;
   fabric.master[0].rd_limit = 2;
   for (int i = 0; i < 40; i++) begin
     fabric.master[0].add(0, make_addr(0, 3, 1, 2000 + i, 5), 1, 6, BURST_INCR, SHARED_ID);
   end
-  for (int i = 0; i < 600; i++) begin
+  for (int unsigned i = 0; i < d1_reads; i++) begin
     int unsigned id;
     id = rng.chance(50) ? SHARED_ID : 20;
     fabric.master[1].add(0, perf_random_addr(rng), rng.range(1, 4), 6, BURST_INCR, id,
@@ -916,28 +1099,61 @@ task automatic t_shared_id_throttle();
   end
 
   test_phase = "shared ID traffic";
+  sit_alert_stop = cycle + 6 * perf_refi();
+  if (alert_every != 0) begin
+    fork
+      begin
+        int rank;
+        rank = 0;
+        while (cycle + alert_every < sit_alert_stop) begin
+          clocks(alert_every);
+          perf_raise_alert(rank, periodic_mode);
+          rank = 1 - rank;
+        end
+      end
+    join_none
+  end
   clocks(int'(6 * perf_refi()));
 
   worst = perf_worst(0, 0);
   bound = longint'(perf_bound(0));
-  $display("shared_id_throttle: domain 0 worst read wait %0d cycles (bound %0d), %0d ACTs",
-           worst, bound, perf_acts[0]);
+  slack = PERF_ID_SLACK;
+  if (alert_every != 0) slack += 63 + 17 + 255 + 6 + 4 * perf_cycles_of(cfg_timing.t_rfm);
+  $display("shared_id_throttle: budget %0d, %s mode, %s refresh, postpone %0d, pull-in %0d, ALERT every %0d cycles",
+           budget, periodic_mode ? "periodic" : "demand", cfg_same_bank ? "same-bank" : "all-bank",
+           cfg_ref_postpone, cfg_ref_pullin, alert_every);
+  $display("shared_id_throttle: domain 0 worst read wait %0d cycles (bound %0d), %0d ACTs, %0d episodes",
+           worst, bound, perf_acts[0], mon.episodes);
   $display("shared_id_throttle: domain 1 worst R return %0d cycles, %0d past the R beat ahead on ID %0d, %0d on ID 20",
            perf_worst_return[1], perf_worst_excess[SHARED_ID][1], SHARED_ID, perf_worst_excess[20][1]);
-  check(perf_pairs_full[0] != 0, "domain 0 never reached its budget, so it was not throttled");
-  check(worst <= bound, $sformatf(
-        "oldest read of domain 0 (budget 1): expected served within %0d cycles, seen %0d",
-        bound,
-        worst
-        ));
+  check(perf_pairs_full[0] != 0 || periodic_mode,
+        "domain 0 never reached its budget, so it was not throttled");
+  check(perf_acts[0] != 0, "domain 0 never activated");
+  check(alert_every == 0 || mon.episodes != 0, "no ALERT episode although ALERTs were raised");
+  if (!periodic_mode) begin
+    check(worst <= bound, $sformatf(
+          "oldest read of domain 0 (budget %0d): expected served within %0d cycles, seen %0d",
+          budget,
+          bound,
+          worst
+          ));
+    check(perf_worst_excess[SHARED_ID][1] <= slack, $sformatf(
+          "read on the shared ID after the R beat ahead of it: expected within %0d cycles, seen %0d",
+          slack,
+          perf_worst_excess[SHARED_ID][1]
+          ));
+  end
   check(perf_worst_return[1] > perf_refi() / 2,
         "no read of domain 1 waited behind a throttled read, so the coupling was not reached");
-  check(perf_worst_excess[SHARED_ID][1] <= PERF_ID_SLACK, $sformatf(
-        "read on the shared ID after the R beat ahead of it: expected within %0d cycles, seen %0d",
-        PERF_ID_SLACK,
-        perf_worst_excess[SHARED_ID][1]
-        ));
-  perf_drain(4);
+  perf_drain(periodic_mode ? 12 : 4);
+
+  // Sticky bits raised on purpose by the ALERTs of periodic mode
+  if (periodic_mode && rst_n) begin
+    csr_read(REG_STATUS, status);
+    check(alert_every == 0 || status[0], "STATUS.ALERT_PERIODIC not set by an ALERT in periodic mode");
+    check(!status[1], "STATUS.PRD_LATE set: a scheduled command issued late");
+    csr_write(REG_STATUS, 32'h3);
+  end
 endtask
 
 // =============================================================================
@@ -945,8 +1161,9 @@ endtask
 // =============================================================================
 // Domains 0 to 2 keep row 100 of bank 0 open in every bank group of both
 // ranks with streams of hits, and have room for more than one burst each.
-// Domain 3 reads other rows of the same banks.
-task automatic t_starve_rowhit();
+// Domain 3 reads other rows of the same banks, and in starve_rowhit_wr half of
+// its requests are writes, whose waits are held to the same bound.
+task automatic t_starve_rowhit(bit with_writes);
   tb_rng rng;
 
   cfg_refresh   = 1;
@@ -961,10 +1178,11 @@ task automatic t_starve_rowhit();
   perf_row_stream(1, 0, 0, 100, 32, 32, 4000, 16, 0);
   perf_row_stream(2, 1, 0, 100, 0, 64, 4000, 32, 0);
   fabric.master[3].rd_limit = 4;
-  for (int i = 0; i < 400; i++) begin
-    fabric.master[3].add(0, make_addr(rng.range(0, 1), rng.range(0, 7), 0, rng.range(200, 60000),
-                                      rng.range(0, 63)), 1, 6, BURST_INCR, 48 + i % 4,
-                         rng.range(0, 30));
+  fabric.master[3].wr_limit = 4;
+  for (int i = 0; i < (with_writes ? 1500 : 400); i++) begin
+    fabric.master[3].add(with_writes && rng.chance(50), make_addr(rng.range(0, 1), rng.range(0, 7
+                         ), 0, rng.range(200, 60000), rng.range(0, 63)), 1, 6, BURST_INCR,
+                         48 + i % 4, rng.range(0, 30));
   end
 
   test_phase = "row-hit streams";
@@ -972,19 +1190,24 @@ task automatic t_starve_rowhit();
   perf_check_backlog(0, 3, "starve_rowhit");
 
   for (int d = 0; d < 4; d++) begin
-    longint signed worst;
-    worst = perf_worst(d, 0);
-    $display("starve_rowhit: domain %0d worst wait %0d cycles (threshold %0d, bound %0d)", d, worst,
-             cfg_starve[d], perf_bound(d));
-    check(worst <= perf_bound(d), $sformatf(
-          "oldest read of domain %0d: expected served within %0d cycles, seen %0d",
-          d,
-          perf_bound(d),
-          worst
-          ));
+    for (int is_write = 0; is_write < 2; is_write++) begin
+      longint signed worst;
+      if (is_write && !(with_writes && d == 3)) continue;
+      worst = perf_worst(d, is_write);
+      $display("starve_rowhit: domain %0d worst %s wait %0d cycles (threshold %0d, bound %0d)", d,
+               is_write ? "write" : "read", worst, cfg_starve[d], perf_bound(d));
+      check(worst <= perf_bound(d), $sformatf(
+            "oldest %s of domain %0d: expected served within %0d cycles, seen %0d",
+            is_write ? "write" : "read",
+            d,
+            perf_bound(d),
+            worst
+            ));
+    end
   end
   check(perf_worst(3, 0) >= int'(cfg_starve[3]) / 2,
         "domain 3 never waited near its threshold, so the row-hit streams did not hold it back");
+  check(!with_writes || perf_wr_cols[3] != 0, "no write of domain 3 was served");
   perf_drain();
 endtask
 
@@ -1046,6 +1269,9 @@ task automatic t_throttled_writes();
   release wr_domain_full;
 endtask
 
+`include "tb_tests_iso.svh"
+`include "tb_tests_prd.svh"
+
 // =============================================================================
 // Dispatch
 // =============================================================================
@@ -1055,12 +1281,17 @@ task automatic run_perf_test(string name, output bit handled);
     "util_random4":       t_util_random4();
     "hammer_budget":      t_hammer_bandwidth(1);
     "hammer_nobudget":    t_hammer_bandwidth(0);
+    "hammer_spread":      t_hammer_bandwidth(1, 1);
     "shares_3to1":        t_shares_3to1();
     "write_stream":       t_write_stream();
     "budget_word":        t_budget_word();
     "shared_id_throttle": t_shared_id_throttle();
-    "starve_rowhit":      t_starve_rowhit();
+    "starve_rowhit":      t_starve_rowhit(0);
+    "starve_rowhit_wr":   t_starve_rowhit(1);
     "throttled_writes":   t_throttled_writes();
-    default:              handled = 1'b0;
+    default: begin
+      run_iso_test(name, handled);
+      if (!handled) run_prd_test(name, handled);
+    end
   endcase
 endtask

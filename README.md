@@ -70,10 +70,11 @@ The figures below were measured by `make test` (top-level tests named in the tab
 | Data-bus utilization, random 64-byte reads from four domains | at least 0.70 | 0.855 and 0.857 | `util_random4` seeds 1, 2 |
 | Row hits across bank groups | one column command and one R beat per cycle | 1.00 and 1.00 | `throughput` |
 | Other domains' bandwidth under a single-row hammer by single reads, threshold 64, 350 ns RFM, budget 16, equal weights | at least 0.85 of their bandwidth with the attacker idle | 0.905 | `hammer_budget` seed 1 |
-| The same with a burst attacker of weight 1 against 8 for each victim | at least 0.85 of their bandwidth with the attacker idle | not yet measured | `hammer_budget` seed 2 |
-| The same with a burst attacker and equal weights (reported only) | none | 0.789 | `hammer_budget` seed 3 |
+| The same with a burst attacker of weight 1 against 8 for each victim | at least 0.85 of their bandwidth with the attacker idle | 0.820 (missed) | `hammer_budget` seed 2 |
+| The same with a burst attacker and equal weights (reported only) | none | 0.852 | `hammer_budget` seed 3 |
 | The same without a budget (reported only) | none | 0.868 single reads, 0.769 bursts | `hammer_nobudget` |
-| Each hammer run with the attacker's requests spread over rows and banks (reported only) | none | not yet measured | `hammer_budget`, `hammer_nobudget` |
+| The attacker's requests spread over rows and banks instead (reported only) | none | 0.930 single reads, 0.907 bursts at weight 1 against 8, 0.874 bursts at equal weights | `hammer_spread` seeds 1 to 3 |
+| Write bandwidth of a domain streaming writes at its write cap beside three random readers (reported only) | none | 0.015 of the bus, W stalled 41 cycles of 10,920 after its AW was taken | `write_stream` seed 1 |
 | Share of two backlogged domains with weights 3:1 and a blocked write | 2.7 to 3.3 | 2.909 | `shares_3to1` |
 | First RFM after ALERT in demand mode, stop bound 34 | at most 63 cycles | 62 | `maint_sb_bound` |
 | Periodic RFM cycles with and without an attacker | identical | identical, no ALERT | `maint_determinism` |
@@ -89,9 +90,17 @@ survivor (M27) is waived as equivalent, with its reason in `dv/mutants/waivers.t
 The failing tests below stay in the suite and are listed in `dv/known_issues.txt`, so they do not
 fail CI. The other items are weaknesses or features that are not built yet.
 
-- `write_stream`: the writes of a domain at its write cap are served only once they are starving.
-- `hammer_budget` seed 2: a throttled attacker with multi-beat bursts leaves the others 0.79 of
-  their bandwidth at budget 16, below the 0.85 target.
+- `write_stream`: the writes of a domain at its write cap are served only once they are starving,
+  and 287 of the streaming domain's 415 ACTs close unused.
+- `hammer_budget` seed 2: a throttled attacker with multi-beat bursts at weight 1 against 8 leaves
+  the others 0.82 of their bandwidth at budget 16, below the 0.85 target. Most of the loss is in
+  the 160 direction switches that its write bursts cause.
+- `budget_boundary`: an ACT in either of the two cycles before an interval boundary is counted in
+  neither interval, so the interval that starts there gives the pair one ACT over its budget.
+- `domain_full_rule`: an AW of a domain whose status bit was clear two cycles before is held after
+  a run of AWs of the same domain, although the domain has room.
+- Periodic mode has no per-domain quotas and rotation yet, so the `prd_` tests fail, and a
+  periodic ALERT hold in force when demand mode takes effect is never served.
 - `shared_id_throttle`: a domain with a budget of one spends each interval's ACT on a row that the
   next refresh closes before its read, so its reads, and the reads sharing its ID, never complete.
 - `starve_rowhit` seed 1: the scheduler's starvation-bound assertion fires under row-hit streams of
@@ -109,7 +118,5 @@ fail CI. The other items are weaknesses or features that are not built yet.
 - Two reads of one block are kept in queue order, which the specification allows but does not need.
 - The DRAM model checks tRREFD between REFsb commands only. A REFsb followed by an ACT to another
   bank set is checked by the RTL's own assertions, not by the model.
-- An ACT in the two cycles before an interval boundary is not counted against the budget, so a
-  domain can exceed its budget by one ACT per bank in an interval.
 - `make pnr`, the coverage target and the formal target in CI are not built yet. The design is far
   above the 40,000 cells that one layout run can take.
