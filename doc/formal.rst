@@ -52,13 +52,17 @@ and then the entry links to each of them (reads never link to reads) until that 
 command is on the bus, which gives ``order_ok``. ``pending`` is cleared in the cycle after the
 column command is on the bus, as the queue does, and ``row_hit`` and ``row_miss`` follow the
 harness issue stage. ``throttle`` and ``urgent`` are free in every cycle. An entry becomes
-``starving`` 4 cycles (domain 0) or 7 cycles (domain 1) after enqueue and stays so. An entry is
-freed by a free input once its column command is done.
+``starving`` 4 cycles (domain 0) or 7 cycles (domain 1) after enqueue and stays so while it is not
+throttled, as the queue guarantees. An entry is freed by a free input once its column command is
+done. ``hz_sched`` runs with a direction hold time (``MODE_HOLD``) of 4 cycles in place of 16, so
+that the traces of S4 stay short.
 
 Bank readiness is free in every cycle but agrees with the open state (ACT only to a closed bank,
 PRE and columns only to an open bank), as ``hz_bank_timing`` guarantees. Blocks, the maintenance
-reserve, the interval start and the write cap flags are free. For S4 an open bank counts as ready
-only when PRE, RD and WR are all ready, so that the hits queued ahead of a miss can drain.
+reserve, the interval start and the write cap flags are free. S4 counts the wait of an entry only
+in cooperative cycles, in which every bank is ready for every command that its state allows and
+no entry is throttled, no rank or bank is blocked, activations are not stopped and no maintenance
+reserve is set. The wait restarts in any other cycle.
 
 2 Properties
 ============
@@ -87,11 +91,12 @@ S2    No entry is given its column command twice in one       ``a_col_grant_once
       allocation.
 S3    The column and row grants of one cycle never name       ``a_slots_apart_imm``         ``a_slots_apart``
       one bank.
-S4    An entry that is pending, starving, allowed by its      ``a_wait_bound_imm``          ``a_wait_bound``
-      links, not throttled, in an unblocked bank that is
-      ready, and with no maintenance reserve, is granted
-      within 40 cycles (two direction hold times and the
-      pipeline).
+S4    An entry that is pending, starving and allowed by its   ``a_wait_bound_imm``          ``a_wait_bound``
+      links is granted its column command within 60
+      cooperative cycles in a row. The older starving
+      entries of both queues, up to four, are served
+      first, so S4 covers oldest-first service across
+      directions and banks.
 ====  ======================================================  ============================  ==========================
 
 The concurrent assertions of F1 to F3 sit in ``g_sva[b]``, one copy per stop bound, and those of
@@ -164,32 +169,16 @@ An unbounded proof of F1 to F3 with ``abc pdr`` was tried and had not converged 
 (frame 24), so the ALERT-to-RFM proof is bounded at 40 cycles. This covers the first ALERT after the
 post-reset sequence with banks open and writes in flight, and ALERTs around the first refreshes.
 
-4.1 Starvation bound failure
-----------------------------
+4.1 Starvation bound
+--------------------
 
-S4 fails at the first cycle it can, for every bound tried from 20 to 42, so the wait of a ready
-starving entry is not bounded by the scheduler in this harness. SymbiYosys then ends the task with
-an error, because ``yosys-witness`` cannot map the counterexample, and ``run.sh`` counts it as a
-failure. The shortest trace found (36 cycles,
-bound 30) runs as follows, with every entry in bank 4 (rank 0, BG 1, BA 0):
-
-#. Read RQ0 (row 1) is enqueued in cycle 0 and activated in cycle 3. It is a starving hit from
-   cycle 5, while the scheduler is in write mode for the hold time.
-#. Write WQ31 (row 0) becomes a starving miss. In cycle 16 its PRE is granted, because the PRE
-   check counts only hits of the current direction (``hit_cur`` in ``hz_sched_bank``). RQ0 loses
-   its row, and WQ31 is activated in cycle 20.
-#. The scheduler returns to read mode in cycle 22. RQ0 is now a starving miss. Reads RQ1 and RQ63
-   hit row 0, and RQ63 is linked to WQ31 (same block), so it cannot issue. Both still count as
-   hits of the bank, and WQ31 is a starving hit, so RQ0 gets neither ``starve_pre`` nor a PRE
-   while write mode is away.
-#. New writes to the bank repeat the pattern, and RQ0 waits past every bound.
-
-Two RTL choices combine here. A starving miss of the current direction may close the row of an
-older starving hit of the other direction, and hits with ``order_ok`` clear (which cannot issue)
-still hold off the PRE of a starving miss. The thresholds of 4 and 7 cycles make new writes starve
-within one hold time. At the reset threshold of 1024 cycles each repetition needs a write that has
-waited that long, so the wait is bounded by the queue depth, but oldest-first service among
-starving entries does not hold.
+An earlier revision of the scheduler failed S4 on a 36-cycle trace with every entry in one bank. A
+starving write miss of the current direction precharged the row of an older starving read hit, and
+reads with ``order_ok`` clear still counted as hits that held off the PRE of the read once it had
+become a starving miss. New writes repeated the pattern, so oldest-first service among starving
+entries did not hold. The scheduler now serves starving entries through one head, the oldest live
+starving entry of both queues (scheduler specification, section 7.1), and S4 was restated as a
+bound on the column command of every starving entry in cooperative cycles.
 
 5 Simulation of the properties
 ==============================
@@ -209,7 +198,9 @@ The following are outside these proofs:
 * Periodic mode, the follow-on episode and ALERTs during an episode.
 * Attribution, accounting and activation budgets of ``hz_prac``.
 * The starvation threshold itself (the queue raises ``starving``), the share credits, and the
-  DRAM timing part of the service time. S4 bounds the scheduler part only, from the cycle an entry
-  is starving and its next command is ready.
-* Queue traffic with more than five live entries, and S4 (which fails, see 4.1).
+  DRAM timing part of the service time. S4 bounds the scheduler part only, in cooperative cycles
+  from the cycle an entry is starving.
+* Queue traffic with more than five live entries.
+* S4 with readiness, blocks or throttles that are withheld or toggled inside the wait, and the
+  direction hold time of 16 cycles.
 * Per-ID order and loss or duplication in the read response path of ``hz_axi_front``.

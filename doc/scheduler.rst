@@ -33,6 +33,8 @@ The unit is split as follows.
      - Stage 2 of one queue: masks against the previous grants, classes, both picks
    * - ``hz_sched_pick``
      - Highest class, then the oldest entry by the age matrix, as one-hot and index
+   * - ``hz_sched_head``
+     - Oldest starving entry across both queues
    * - ``hz_sched_dir``
      - Read and write direction
    * - ``hz_sched_credit``
@@ -83,21 +85,22 @@ entry's bank and the rank of that bank.
      - Conditions
    * - Column
      - pending, row hit, same-block order met, entry of the current direction, ``i_bank_ready.rd``
-       (``.wr``), bank open, no column block on the rank, no bank block, no starving miss taking the
+       (``.wr``), bank open, no column block on the rank, no bank block, the head not taking the
        bank, not masked in flight
    * - ACT
      - pending, bank closed by the entry's own state and by ``i_bank_open``, not throttled,
        ``i_bank_ready.act``, ``i_act_stop`` low, no ACT block on the rank, no bank block, not masked in
-       flight
+       flight, and the entry is the head if the bank is the head's
    * - PRE
      - pending, row miss, not throttled, ``i_bank_ready.pre``, no ACT or column block on the rank, no
-       bank block, no column or row command to the bank in flight, and the row-hit-first rule
+       bank block, no column or row command to the bank in flight, the row-hit-first rule, and the
+       bank does not hold the row of a head that hits
 
 The row-hit-first rule lets a PRE through only when the bank holds no pending hit of the current
-direction, or when a starving miss takes the bank. A starving miss takes its bank when it is pending,
-not throttled, able to activate, and no starving hit is queued in the same bank. It then masks the
-column candidates of that bank, so the two slots of one cycle never meet on a bank. The exception for
-a starving hit keeps two starving misses to different rows from precharging each other's row in turn.
+direction, or when the head (section 7) is a miss in that bank and activations are not blocked. The
+head then masks the column candidates of its bank, so the two slots of one cycle never meet on a
+bank. Other starving entries follow the row-hit-first rule like any entry, so two starving misses to
+different rows can never precharge each other's row in turn.
 
 A column command carries auto-precharge (RDA, WRA) when no other pending entry of either queue hits
 the bank in the stage 1 cycle. A hit whose own column command is on the bus or granted is not
@@ -139,14 +142,21 @@ below, highest first.
    * - Class
      - Row candidates
    * - 0
-     - starving
+     - the head
    * - 1
-     - domain with activation credit
+     - starving
    * - 2
+     - domain with activation credit
+   * - 3
      - any, but only while no domain with activation credit has live row work
 
 Each queue picks its best row candidate. The higher class wins, and in a tie the queue of the
-current direction wins.
+current direction wins. Only the head's queue can offer class 0.
+
+When the head is a column candidate but the previous column grant masks it (another rank, the same
+bank group or the other direction), stage 2 grants no column command in that cycle. Otherwise a
+stream of hits on one rank would take every slot, because a rank switch needs one cycle without a
+column grant.
 
 4 In-flight masks
 =================
@@ -211,7 +221,13 @@ The triggers count only live entries. An entry is live when it is pending, its s
 met, and it is not stuck. It is stuck when it is throttled and not a row hit, when its rank has a
 column block or its bank a bank block, or when it needs an ACT while ``i_act_stop`` or the rank's
 ACT block is high. The write count is the number of pending write entries that are not stuck.
-Throttled writes therefore move no trigger. The switches are given below.
+Throttled writes therefore move no trigger.
+
+A domain is at its write cap when ``i_wr_dom_at_cap`` is set for it, or when its pending writes plus
+``ctrl.wr_full_margin`` exceed its ``wr_cap``. The second case covers a domain that stops a few
+entries short of its cap because its next burst does not fit, so its AW is held while the
+watermarks are never reached. A margin of 0 leaves only the first case. The switches are given
+below.
 
 .. list-table::
    :header-rows: 1
@@ -220,15 +236,24 @@ Throttled writes therefore move no trigger. The switches are given below.
    * - Switch
      - Condition
    * - read to write
-     - a live starving write, or, with no live starving read, any of: write count at least
-       ``ctrl.wq_high``, a live urgent write, a domain at its write cap (``i_wr_dom_at_cap``) with a
-       live write, or ``ctrl.rd_idle`` cycles with no live read while a write is live
+     - the head is a write, or, with no head that is a read, any of: write count at least
+       ``ctrl.wq_high``, a live urgent write, a domain at its write cap with a live write, or
+       ``ctrl.rd_idle`` cycles with no live read while a write is live
    * - write to read
-     - a live starving read, or, with no live starving write, either: write count at most
-       ``ctrl.wq_low`` with no live urgent write, or no live write while a read is live
+     - the head is a read, or, with no head that is a write, either: write count at most
+       ``ctrl.wq_low`` with no live urgent write and no domain at its write cap with a live write,
+       or no live write while a read is live
 
-When both directions hold starving entries the direction alternates at the hold time, and each
-turn serves the oldest starving entries of its direction.
+The head alone sets the direction while it exists, so starving entries of the other direction wait
+for their turn as the head.
+
+Write mode ends inside its hold time once no write is live while a read is, because the rest of the
+hold would leave the data bus idle. A write turn that was started only by a domain at its write cap
+or by an urgent write costs the other domains two turnarounds for a few writes. After such a turn,
+neither of these two triggers can start another for ``TRIGGER_GAP`` = 16 x ``MODE_HOLD`` = 256
+cycles. The watermarks, the read idle time and the head are not affected. A domain that keeps
+itself at its write cap therefore cannot take more than one such turn from the others every 256
+cycles, and its writes are still served long before they starve.
 
 6 Shares
 ========
@@ -297,27 +322,92 @@ credit takes the column slots that the others cannot use, and its reads also hit
 others opened. With equal queue depths and two rows per bank, weights 3 and 1 give a ratio well
 below 3.
 
-7 Starvation bound
-==================
+7 Starvation
+============
+
+7.1 Oldest starving entry
+-------------------------
+
+An entry is starving once it has waited past its domain's threshold (``starving`` from the queue,
+which is never set on a throttled entry). Starving entries are served oldest first across both
+queues and all banks. ``hz_sched_head`` names one entry, the head, which is the oldest live
+starving entry of both queues. It is found in two registered steps. The first takes the oldest
+live starving entry of each queue with its age matrix. The second compares the two with an order
+matrix of 64 by 32 bits, in which bit (r, w) is set when read r entered before write w. The matrix
+is written when an entry's ``pending`` bit rises, and a read and a write that rise together are
+ordered write first, as in the queue. The head is therefore two cycles old. It is dropped as soon
+as the entry is no longer live and starving, and the next head follows two cycles later.
+
+The head has the following rights. Younger starving entries keep class 0 of the column pick and
+class 1 of the row pick, but they never override the row-hit-first rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Head state
+     - Rights
+   * - any
+     - sets the direction (section 5), wins the row pick (class 0), and holds the column slot
+       empty for one cycle when the previous grant masks it (section 3.2)
+   * - row miss
+     - its bank is precharged despite queued hits, and the column candidates of the bank are masked
+   * - bank closed
+     - only the head may activate the bank
+   * - row hit
+     - no PRE reaches the bank until the head's column command is on the bus
+
+7.2 Bound
+---------
 
 The oldest pending request of domain d is served within the bound below, in cycles. The terms use
 the reset timing set and round each rule up to whole cycles.
 
 .. code-block:: text
 
-   BOUND(d) = STARVE(d) + TURN + ROW + (RQ_DEPTH + WQ_DEPTH - 1) * ROW + MAINT + ABO
+   BOUND(d) = STARVE(d) + (RQ_DEPTH + WQ_DEPTH) * ENTRY + MAINT + ABO
 
-   TURN  = MODE_HOLD + 4 + (CWL + 8 + tWTR_L)            = 16 + 4 + 10          =  30
-   ROW   = (CWL + 8 + tWR) + tRP + tRCD + 4              = 17 + 6 + 6 + 4       =  33
-   MAINT = (CWL + 8 + tWR) + BLOCK_COVER + tRP + tRFC1   = 17 + 3 + 6 + 104     = 130
-   ABO   = 63 + (CWL + 8 + tWR) + 255 + tRP + 4 * tRFM   = 63 + 17 + 255 + 6 + 492 = 833
+   ENTRY = max(TURN, ROW) + HEAD                          = 33 + 3                 =  36
+   TURN  = MODE_HOLD + 4 + (CWL + 8 + tWTR_L)             = 16 + 4 + 10            =  30
+   ROW   = (CWL + 8 + tWR) + tRP + tRCD + 4               = 17 + 6 + 6 + 4         =  33
+   HEAD  = head steps and direction register              = 3
+   MAINT = (CWL + 8 + tWR) + BLOCK_COVER + tRP + tRFC1    = 17 + 3 + 6 + 104       = 130
+   ABO   = 63 + (CWL + 8 + tWR) + 255 + tRP + 4 * tRFM    = 63 + 17 + 255 + 6 + 492 = 833
 
-At the reset values the service term is 4161 cycles, so the bound is 5185 cycles for the default
-threshold of 1024. ROW covers one close after a write, one activation and the pipeline. The entries
-ahead are at most every other entry of both queues. The wait of an entry restarts after every cycle
-in which it is throttled or its rank or bank is blocked. A domain held by its activation budget is
-outside the bound until its next interval. The assertion ``a_starve_bound`` in ``hz_sched`` checks
-the bound per domain in simulation.
+ENTRY is the time one head needs: one turnaround, which runs while its bank is closed and opened,
+one close after a write, one activation and the pipeline. An entry that is starving and live can
+only be preceded by heads that entered before it, so at most RQ_DEPTH + WQ_DEPTH - 1 heads come
+ahead of it, and ENTRY is counted once more for its own service. At the reset values the service
+term is 4419 cycles, so the bound is 5443 cycles for the default threshold of 1024.
+
+A throttled entry is outside the bound until its next interval, so its wait restarts when the
+throttle is released. The time in which its rank or bank is blocked for maintenance or an ABO
+episode is not counted, and one maintenance operation and one episode are included once more for
+the commands they hold in flight. The assertion ``a_starve_bound`` in ``hz_sched`` checks the bound
+per domain in simulation, with the wait of every pending entry restarted in every cycle in which it
+is throttled and held in every cycle in which its rank or bank is blocked.
+
+An entry whose same-block order is not met cannot be the head. Its wait also contains the service
+of the older entry of its block that it waits for, which is bounded by that entry's own domain.
+
+7.3 Periodic mode
+-----------------
+
+In periodic mode an entry is throttled while its (domain, bank) pair is at its periodic quota, or
+while its domain is outside its rotation phase. The queue presents both through the same
+``throttle`` bit, so such an entry is neither starving nor the head, moves no direction trigger, and
+is outside the bound until the first RFM period of its rank in which it is released. From there the
+bound of 7.2 applies with the same terms, and the quiet window before each scheduled command is a
+block that is not counted.
+
+With a rotation length of R periods of P cycles, a request that arrives just after its domain's
+phase has ended is released at most (R - 1) x P cycles later, so its total wait is at most
+(R - 1) x P + Q + BOUND(d), where Q is the quiet window. This holds when BOUND(d) fits in the part
+of one phase period that is not quiet. Otherwise the request is throttled again at the end of the
+phase and its wait starts again in the next phase of its domain. At the reset values (P = 682, Q =
+32) BOUND(d) does not fit in one period, so the bound in periodic mode rests on the entry being
+served inside its phase. ``a_starve_bound`` checks BOUND(d) within each stretch in which the entry
+is released, because its wait restarts with every throttled cycle.
 
 8 Verification
 ==============
@@ -397,4 +487,6 @@ Maintenance commands on the issued bus and ``i_interval_start`` are not driven b
 
 ``hz_sched`` alone was synthesized with Yosys and ABC on the ASAP7 RVT slow-corner libraries, with
 buffering and sizing but without placement or wire load. The result is 118,700 cells and a worst
-path of 1.69 ns against the 2.857 ns cycle. The full flow with placement has not been run.
+path of 1.69 ns against the 2.857 ns cycle. That run predates ``hz_sched_head``, the per-domain
+write counts of ``hz_sched_dir`` and the head masks, which have not been synthesized. The full flow
+with placement has not been run.

@@ -5,8 +5,9 @@
 module hz_fv_sched
   import hz_pkg::*;
 #(
-    parameter int WAIT_BOUND = 40,   // cycles a ready starving entry may wait for a grant
-    parameter bit WAIT_CHECK = 1'b1
+    parameter int WAIT_BOUND = 60,    // cooperative cycles a starving entry may wait for its column
+    parameter bit WAIT_CHECK = 1'b1,
+    parameter int MODE_HOLD  = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -272,7 +273,7 @@ module hz_fv_sched
     entry.order_ok = order_ok[s];
     entry.throttle = throttle[s];
     entry.urgent   = urgent[s];
-    entry.starving = starving[s];
+    entry.starving = starving[s] && !throttle[s];
     return entry;
   endfunction
 
@@ -335,7 +336,9 @@ module hz_fv_sched
   // Scheduler
   // ===========================================================================
 
-  hz_sched u_sched (
+  hz_sched #(
+      .MODE_HOLD(MODE_HOLD)
+  ) u_sched (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_ctrl          (ctrl),
@@ -459,38 +462,30 @@ module hz_fv_sched
   // ===========================================================================
   // Monitors
   // ===========================================================================
-  // An entry is served when it is pending, starving, allowed by its links and
-  // budget, and its next command is ready and unblocked. The wait restarts
-  // whenever that lapses and at every grant to the entry.
+  // The environment cooperates in a cycle when every bank is ready for every
+  // command its state allows and nothing is throttled, blocked or reserved.
+  // A starving entry that is pending and allowed by its links then waits for
+  // its column command. The wait restarts whenever that lapses and at the
+  // entry's column grant.
+  logic              coop;
   logic [ SLOTS-1:0] served;
   logic [WAIT_W-1:0] wait_r            [SLOTS];
   logic              col_row_same_bank;
 
+  assign coop = (i_ready_act == '1) && (i_ready_pre == '1) && (i_ready_rd == '1) &&
+                (i_ready_wr == '1) && !i_act_stop && (i_act_block == '0) &&
+                (i_col_block == '0) && (i_bank_block == '0) && !i_maint_reserve &&
+                (throttle == '0);
+
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      logic      [1:0] sel;
-      bank_idx_t       bank;
-      logic            rank;
-      logic            next_ready;
-      sel  = bank_sel_r[s];
-      bank = pick_bank(sel);
-      rank = bank[BANK_W-1];
-      // The bank counts as ready when every command that its open state
-      // allows is ready, so hits ahead of a miss in the same bank can drain
-      if (row_hit[s] || row_miss[s]) begin
-        next_ready = i_ready_rd[sel] && i_ready_wr[sel] && i_ready_pre[sel] &&
-                     !i_col_block[rank] && (row_hit[s] || (!i_act_block[rank] && !i_act_stop));
-      end else begin
-        next_ready = i_ready_act[sel] && !i_act_block[rank] && !i_act_stop;
-      end
-      served[s] = valid_r[s] && pending_r[s] && order_ok[s] && !throttle[s] && starving[s] &&
-                  !i_bank_block[sel] && !i_maint_reserve && next_ready;
+      served[s] = coop && valid_r[s] && pending_r[s] && order_ok[s] && starving[s];
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < SLOTS; s++) begin
-      if (!i_rst_n || !served[s] || col_grant_slot[s] || row_grant_slot[s]) begin
+      if (!i_rst_n || !served[s] || col_grant_slot[s]) begin
         wait_r[s] <= '0;
       end else if (wait_r[s] != '1) begin
         wait_r[s] <= wait_r[s] + 1'b1;
@@ -568,8 +563,7 @@ module hz_fv_sched
                                         col_grant_slot[s] |=> (!col_grant_slot[s] until alloc[s]));
     a_wait_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                    (served[s] && !col_grant_slot[s] && !row_grant_slot[s])
-                                    [* WAIT_BOUND] |-> 1'b0);
+                                    (served[s] && !col_grant_slot[s]) [* WAIT_BOUND] |-> 1'b0);
   end
 
   a_col_grant_live :

@@ -7,6 +7,7 @@ cover
 bmc       grants
 prove     grants
 wait
+wait_pdr
 
 [options]
 cover: mode cover
@@ -15,13 +16,15 @@ bmc:   mode bmc
 bmc:   depth 40
 prove: mode prove
 wait:  mode bmc
-wait:  depth 50
+wait:  depth 80
+wait_pdr: mode prove
 
 [engines]
 cover: smtbmc yices
 bmc:   abc scorr; dc2; bmc3
 prove: abc scorr; dc2; pdr
 wait:  abc scorr; dc2; bmc3
+wait_pdr: abc scorr; dc2; pdr
 
 [script]
 grants: read_slang -D SYNTHESIS -D YOSYS -G WAIT_CHECK=0 -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched

@@ -82,17 +82,32 @@ module tb_fv_sched;
     return value;
   endfunction
 
-  int runs;
+  int   runs;
+  int   run;
+  int   wait_max;
+  logic calm;
+
+  // Longest cooperative wait, for the bound of the proof
+  always @(posedge clk) begin
+    for (int s = 0; s < 5; s++) begin
+      if (rst_n && int'(u_harness.wait_r[s]) > wait_max) begin
+        wait_max = int'(u_harness.wait_r[s]);
+      end
+    end
+  end
 
   initial begin
     if (!$value$plusargs("RUNS=%d", runs)) begin
       runs = 20;
     end
-    repeat (runs) begin
+    wait_max = 0;
+    for (run = 0; run < runs; run++) begin
       rst_n = 1'b0;
       repeat (RESET_CYCLES) @(negedge clk);
       rst_n = 1'b1;
-      repeat (RUN_CYCLES) begin
+      for (int c = 0; c < RUN_CYCLES; c++) begin
+        // Odd runs alternate long cooperative stretches with random ones
+        calm           = (run % 2 == 1) && ((c % 250) < 200);
         rq_alloc       = 1'($urandom_range(0, 1));
         rq_alloc_slot  = 2'($urandom_range(0, 2));
         wq_alloc       = ($urandom_range(0, 3) == 0);
@@ -117,9 +132,23 @@ module tb_fv_sched;
         maint_reserve  = ($urandom_range(0, 99) < 3);
         interval_start = ($urandom_range(0, 99) == 0);
         wr_dom_at_cap  = 2'(mostly(5));
+        if (calm) begin
+          rq_throttle   = '0;
+          wq_throttle   = '0;
+          ready_act     = '1;
+          ready_pre     = '1;
+          ready_rd      = '1;
+          ready_wr      = '1;
+          act_stop      = 1'b0;
+          act_block     = '0;
+          col_block     = '0;
+          bank_block    = '0;
+          maint_reserve = 1'b0;
+        end
         @(negedge clk);
       end
     end
+    $display("sim_sched: longest cooperative wait %0d cycles", wait_max);
     $display("PASS sim_sched");
     $finish;
   end

@@ -4,7 +4,10 @@
 
 module hz_sched
   import hz_pkg::*;
-(
+#(
+  // Shortest time between two direction switches, cycles
+  parameter int MODE_HOLD = 16
+) (
   input logic      i_clk,
   input logic      i_rst_n,
   input ctrl_cfg_t i_ctrl,
@@ -43,9 +46,9 @@ module hz_sched
 
   typedef logic [ENTRY_IDX_W-1:0] entry_idx_t;
 
-  localparam int MODE_HOLD = 16;
   localparam int RQ_W = RQ_IDX_W;
   localparam int WQ_W = WQ_IDX_W;
+  localparam int ROW_CLASS_W = 2;
 
   // Stage 1
   logic                         write_mode;
@@ -54,58 +57,70 @@ module hz_sched
   logic       [NUM_DOMAINS-1:0] dom_credit_last;
   logic       [NUM_DOMAINS-1:0] dom_weight_ok;
   logic                         credit_reload;
-  logic                         unused_credit_busy;
   logic       [NUM_DOMAINS-1:0] dom_act_credit;
   logic       [NUM_DOMAINS-1:0] dom_act_credit_last;
-  logic       [NUM_DOMAINS-1:0] unused_act_weight_ok;
   logic                         act_reload;
-  logic                         act_busy;
+  logic                         act_busy_r;
+  logic       [NUM_DOMAINS-1:0] dom_row_live;
   logic       [   RQ_DEPTH-1:0] rq_flight;
   logic       [   WQ_DEPTH-1:0] wq_flight;
 
   logic       [  NUM_BANKS-1:0] rd_bank_hit;
   logic       [  NUM_BANKS-1:0] rd_bank_hit_multi;
-  logic       [  NUM_BANKS-1:0] rd_bank_starve_hit;
-  logic       [  NUM_BANKS-1:0] rd_bank_starve_miss;
   logic       [  NUM_BANKS-1:0] wr_bank_hit;
   logic       [  NUM_BANKS-1:0] wr_bank_hit_multi;
-  logic       [  NUM_BANKS-1:0] wr_bank_starve_hit;
-  logic       [  NUM_BANKS-1:0] wr_bank_starve_miss;
   logic       [  NUM_BANKS-1:0] bank_rd_col_ok;
   logic       [  NUM_BANKS-1:0] bank_wr_col_ok;
   logic       [  NUM_BANKS-1:0] bank_act_ok;
   logic       [  NUM_BANKS-1:0] bank_pre_ok;
   logic       [  NUM_BANKS-1:0] bank_hit_multi;
+  logic       [  NUM_BANKS-1:0] bank_head_act_only;
   logic       [  NUM_BANKS-1:0] bank_row_wait;
   logic       [  NUM_RANKS-1:0] faw_full;
 
-  logic                         rd_live;
-  logic                         unused_rd_urgent;
-  logic                         rd_starve;
+  logic       [   RQ_DEPTH-1:0] rq_avail;
+  logic       [   RQ_DEPTH-1:0] rq_order_ok;
+  logic       [   RQ_DEPTH-1:0] rq_live;
+  logic       [   RQ_DEPTH-1:0] rq_starve;
   logic       [NUM_DOMAINS-1:0] rd_dom_live;
   logic       [NUM_DOMAINS-1:0] rd_dom_row_live;
-  logic       [   RQ_DEPTH-1:0] unused_rd_avail;
-  logic                         wr_live;
-  logic                         wr_urgent;
-  logic                         wr_starve;
+  logic       [   WQ_DEPTH-1:0] wq_avail;
+  logic       [   WQ_DEPTH-1:0] wq_order_ok;
+  logic       [   WQ_DEPTH-1:0] wq_live;
+  logic       [   WQ_DEPTH-1:0] wq_starve;
+  logic       [   WQ_DEPTH-1:0] wq_urgent;
+  logic       [   WQ_DEPTH-1:0] wq_pending;
+  domain_t                      wq_domain           [WQ_DEPTH];
   logic       [NUM_DOMAINS-1:0] wr_dom_live;
   logic       [NUM_DOMAINS-1:0] wr_dom_row_live;
-  logic       [   WQ_DEPTH-1:0] wr_avail;
+
+  // Oldest starving entry
+  logic                         head_valid;
+  logic                         head_is_write;
+  logic       [   RQ_DEPTH-1:0] rq_head;
+  logic       [   WQ_DEPTH-1:0] wq_head;
+  bank_idx_t                    head_bank;
+  logic                         head_hit;
+  logic                         head_miss;
 
   logic       [   RQ_DEPTH-1:0] rq_col_cand;
+  logic       [   RQ_DEPTH-1:0] rq_col_head;
   logic       [   RQ_DEPTH-1:0] rq_col_starve;
   logic       [   RQ_DEPTH-1:0] rq_auto_pre;
   logic       [   RQ_DEPTH-1:0] rq_row_cand;
   logic       [   RQ_DEPTH-1:0] rq_row_act;
+  logic       [   RQ_DEPTH-1:0] rq_row_head;
   logic       [   RQ_DEPTH-1:0] rq_row_starve;
   logic       [   RQ_DEPTH-1:0] rq_credit;
   logic       [   RQ_DEPTH-1:0] rq_weight_ok;
   logic       [   RQ_DEPTH-1:0] rq_act_credit;
   logic       [   WQ_DEPTH-1:0] wq_col_cand;
+  logic       [   WQ_DEPTH-1:0] wq_col_head;
   logic       [   WQ_DEPTH-1:0] wq_col_starve;
   logic       [   WQ_DEPTH-1:0] wq_auto_pre;
   logic       [   WQ_DEPTH-1:0] wq_row_cand;
   logic       [   WQ_DEPTH-1:0] wq_row_act;
+  logic       [   WQ_DEPTH-1:0] wq_row_head;
   logic       [   WQ_DEPTH-1:0] wq_row_starve;
   logic       [   WQ_DEPTH-1:0] wq_credit;
   logic       [   WQ_DEPTH-1:0] wq_weight_ok;
@@ -118,7 +133,7 @@ module hz_sched
   bank_idx_t                    rd_col_bank;
   domain_t                      rd_col_domain;
   logic                         rd_row_valid;
-  logic       [            1:0] rd_row_class;
+  logic       [ROW_CLASS_W-1:0] rd_row_class;
   logic       [       RQ_W-1:0] rd_row_index;
   logic                         rd_row_act;
   bank_idx_t                    rd_row_bank;
@@ -129,7 +144,7 @@ module hz_sched
   bank_idx_t                    wr_col_bank;
   domain_t                      wr_col_domain;
   logic                         wr_row_valid;
-  logic       [            1:0] wr_row_class;
+  logic       [ROW_CLASS_W-1:0] wr_row_class;
   logic       [       WQ_W-1:0] wr_row_index;
   logic                         wr_row_act;
   bank_idx_t                    wr_row_bank;
@@ -156,21 +171,65 @@ module hz_sched
   // ===========================================================================
   // Direction and share credit
   // ===========================================================================
+  // Live entries: available and with their same-block order met
+  always_comb begin
+    for (int i = 0; i < RQ_DEPTH; i++) begin
+      rq_order_ok[i] = i_rq_entry[i].order_ok;
+    end
+    for (int i = 0; i < WQ_DEPTH; i++) begin
+      wq_order_ok[i] = i_wq_entry[i].order_ok;
+      wq_urgent[i]   = i_wq_entry[i].urgent;
+      wq_pending[i]  = i_wq_entry[i].pending;
+      wq_domain[i]   = i_wq_entry[i].domain;
+    end
+  end
+
+  assign rq_live = rq_avail & rq_order_ok;
+  assign wq_live = wq_avail & wq_order_ok;
+
   hz_sched_dir #(
     .MODE_HOLD(MODE_HOLD)
   ) u_dir (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_ctrl      (i_ctrl),
-    .i_rd_live   (rd_live),
-    .i_rd_starve (rd_starve),
-    .i_wr_live   (wr_live),
-    .i_wr_urgent (wr_urgent),
-    .i_wr_starve (wr_starve),
-    .i_wr_cap    (|(i_wr_dom_at_cap & wr_dom_live)),
-    .i_wr_avail  (wr_avail),
-    .o_write_mode(write_mode)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_ctrl         (i_ctrl),
+    .i_dom_cfg      (i_dom_cfg),
+    .i_rd_live      (|rq_live),
+    .i_wr_live      (|wq_live),
+    .i_wr_urgent    (|(wq_live & wq_urgent)),
+    .i_wr_avail     (wq_avail),
+    .i_wq_pending   (wq_pending),
+    .i_wq_domain    (wq_domain),
+    .i_wr_dom_at_cap(i_wr_dom_at_cap),
+    .i_wr_dom_live  (wr_dom_live),
+    .i_head_read    (head_valid && !head_is_write),
+    .i_head_write   (head_valid && head_is_write),
+    .o_write_mode   (write_mode)
   );
+
+  hz_sched_head u_head (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_rq_entry (i_rq_entry),
+    .i_wq_entry (i_wq_entry),
+    .i_rq_older (i_rq_older),
+    .i_wq_older (i_wq_older),
+    .i_rq_starve(rq_starve),
+    .i_wq_starve(wq_starve),
+    .o_valid    (head_valid),
+    .o_is_write (head_is_write),
+    .o_rq_head  (rq_head),
+    .o_wq_head  (wq_head),
+    .o_bank     (head_bank),
+    .o_hit      (head_hit),
+    .o_miss     (head_miss)
+  );
+
+  always_comb begin
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      dom_weight_ok[d] = (i_dom_cfg[d].weight != '0);
+    end
+  end
 
   hz_sched_credit u_credit (
     .i_clk           (i_clk),
@@ -182,9 +241,7 @@ module hz_sched
     .i_dom_live      (write_mode ? wr_dom_live : rd_dom_live),
     .o_credit        (dom_credit),
     .o_credit_last   (dom_credit_last),
-    .o_reload        (credit_reload),
-    .o_weight_ok     (dom_weight_ok),
-    .o_busy          (unused_credit_busy)
+    .o_reload        (credit_reload)
   );
 
   // Activation credit, charged by every ACT grant
@@ -195,13 +252,22 @@ module hz_sched
     .i_interval_start(i_interval_start),
     .i_charge_valid  (row_grant_r.valid && row_grant_r.is_act),
     .i_charge_domain (row_domain_r),
-    .i_dom_live      (write_mode ? wr_dom_row_live : rd_dom_row_live),
+    .i_dom_live      (dom_row_live),
     .o_credit        (dom_act_credit),
     .o_credit_last   (dom_act_credit_last),
-    .o_reload        (act_reload),
-    .o_weight_ok     (unused_act_weight_ok),
-    .o_busy          (act_busy)
+    .o_reload        (act_reload)
   );
+
+  // A domain with activation credit had live row work in the previous cycle
+  assign dom_row_live = write_mode ? wr_dom_row_live : rd_dom_row_live;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      act_busy_r <= 1'b0;
+    end else begin
+      act_busy_r <= |(dom_row_live & dom_act_credit);
+    end
+  end
 
   // ===========================================================================
   // Stage 1
@@ -240,17 +306,18 @@ module hz_sched
     .i_row_grant_bank(row_bank_r),
     .i_rd_hit        (rd_bank_hit),
     .i_rd_hit_multi  (rd_bank_hit_multi),
-    .i_rd_starve_hit (rd_bank_starve_hit),
-    .i_rd_starve_miss(rd_bank_starve_miss),
     .i_wr_hit        (wr_bank_hit),
     .i_wr_hit_multi  (wr_bank_hit_multi),
-    .i_wr_starve_hit (wr_bank_starve_hit),
-    .i_wr_starve_miss(wr_bank_starve_miss),
+    .i_head_valid    (head_valid),
+    .i_head_bank     (head_bank),
+    .i_head_hit      (head_hit),
+    .i_head_miss     (head_miss),
     .o_rd_col_ok     (bank_rd_col_ok),
     .o_wr_col_ok     (bank_wr_col_ok),
     .o_act_ok        (bank_act_ok),
     .o_pre_ok        (bank_pre_ok),
     .o_hit_multi     (bank_hit_multi),
+    .o_head_act_only (bank_head_act_only),
     .o_row_wait      (bank_row_wait),
     .o_faw_full      (faw_full)
   );
@@ -259,84 +326,84 @@ module hz_sched
     .DEPTH   (RQ_DEPTH),
     .IS_WRITE(1'b0)
   ) u_rd_elig (
-    .i_clk             (i_clk),
-    .i_rst_n           (i_rst_n),
-    .i_write_mode      (write_mode),
-    .i_entry           (i_rq_entry),
-    .i_entry_flight    (rq_flight),
-    .i_act_stop        (i_act_stop),
-    .i_act_block       (i_act_block),
-    .i_col_block       (i_col_block),
-    .i_bank_block      (i_bank_block),
-    .i_dom_credit      (dom_credit),
-    .i_dom_weight_ok   (dom_weight_ok),
-    .i_dom_act_credit  (dom_act_credit),
-    .o_bank_hit        (rd_bank_hit),
-    .o_bank_hit_multi  (rd_bank_hit_multi),
-    .o_bank_starve_hit (rd_bank_starve_hit),
-    .o_bank_starve_miss(rd_bank_starve_miss),
-    .i_bank_col_ok     (bank_rd_col_ok),
-    .i_bank_act_ok     (bank_act_ok),
-    .i_bank_pre_ok     (bank_pre_ok),
-    .i_bank_hit_multi  (bank_hit_multi),
-    .i_bank_row_wait   (bank_row_wait),
-    .o_any_live        (rd_live),
-    .o_urgent_live     (unused_rd_urgent),
-    .o_starve_live     (rd_starve),
-    .o_dom_live        (rd_dom_live),
-    .o_dom_row_live    (rd_dom_row_live),
-    .o_avail           (unused_rd_avail),
-    .o_col_cand        (rq_col_cand),
-    .o_col_starve      (rq_col_starve),
-    .o_auto_pre        (rq_auto_pre),
-    .o_row_cand        (rq_row_cand),
-    .o_row_act         (rq_row_act),
-    .o_row_starve      (rq_row_starve),
-    .o_credit          (rq_credit),
-    .o_weight_ok       (rq_weight_ok),
-    .o_act_credit      (rq_act_credit)
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_write_mode    (write_mode),
+    .i_entry         (i_rq_entry),
+    .i_entry_flight  (rq_flight),
+    .i_act_stop      (i_act_stop),
+    .i_act_block     (i_act_block),
+    .i_col_block     (i_col_block),
+    .i_bank_block    (i_bank_block),
+    .i_dom_credit    (dom_credit),
+    .i_dom_weight_ok (dom_weight_ok),
+    .i_dom_act_credit(dom_act_credit),
+    .o_bank_hit      (rd_bank_hit),
+    .o_bank_hit_multi(rd_bank_hit_multi),
+    .i_bank_col_ok   (bank_rd_col_ok),
+    .i_bank_act_ok   (bank_act_ok),
+    .i_bank_pre_ok   (bank_pre_ok),
+    .i_bank_hit_multi(bank_hit_multi),
+    .i_bank_row_wait (bank_row_wait),
+    .i_head          (rq_head),
+    .i_head_act_only (bank_head_act_only),
+    .o_avail         (rq_avail),
+    .o_starve        (rq_starve),
+    .o_dom_live      (rd_dom_live),
+    .o_dom_row_live  (rd_dom_row_live),
+    .o_col_cand      (rq_col_cand),
+    .o_col_head      (rq_col_head),
+    .o_col_starve    (rq_col_starve),
+    .o_auto_pre      (rq_auto_pre),
+    .o_row_cand      (rq_row_cand),
+    .o_row_act       (rq_row_act),
+    .o_row_head      (rq_row_head),
+    .o_row_starve    (rq_row_starve),
+    .o_credit        (rq_credit),
+    .o_weight_ok     (rq_weight_ok),
+    .o_act_credit    (rq_act_credit)
   );
 
   hz_sched_elig #(
     .DEPTH   (WQ_DEPTH),
     .IS_WRITE(1'b1)
   ) u_wr_elig (
-    .i_clk             (i_clk),
-    .i_rst_n           (i_rst_n),
-    .i_write_mode      (write_mode),
-    .i_entry           (i_wq_entry),
-    .i_entry_flight    (wq_flight),
-    .i_act_stop        (i_act_stop),
-    .i_act_block       (i_act_block),
-    .i_col_block       (i_col_block),
-    .i_bank_block      (i_bank_block),
-    .i_dom_credit      (dom_credit),
-    .i_dom_weight_ok   (dom_weight_ok),
-    .i_dom_act_credit  (dom_act_credit),
-    .o_bank_hit        (wr_bank_hit),
-    .o_bank_hit_multi  (wr_bank_hit_multi),
-    .o_bank_starve_hit (wr_bank_starve_hit),
-    .o_bank_starve_miss(wr_bank_starve_miss),
-    .i_bank_col_ok     (bank_wr_col_ok),
-    .i_bank_act_ok     (bank_act_ok),
-    .i_bank_pre_ok     (bank_pre_ok),
-    .i_bank_hit_multi  (bank_hit_multi),
-    .i_bank_row_wait   (bank_row_wait),
-    .o_any_live        (wr_live),
-    .o_urgent_live     (wr_urgent),
-    .o_starve_live     (wr_starve),
-    .o_dom_live        (wr_dom_live),
-    .o_dom_row_live    (wr_dom_row_live),
-    .o_avail           (wr_avail),
-    .o_col_cand        (wq_col_cand),
-    .o_col_starve      (wq_col_starve),
-    .o_auto_pre        (wq_auto_pre),
-    .o_row_cand        (wq_row_cand),
-    .o_row_act         (wq_row_act),
-    .o_row_starve      (wq_row_starve),
-    .o_credit          (wq_credit),
-    .o_weight_ok       (wq_weight_ok),
-    .o_act_credit      (wq_act_credit)
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_write_mode    (write_mode),
+    .i_entry         (i_wq_entry),
+    .i_entry_flight  (wq_flight),
+    .i_act_stop      (i_act_stop),
+    .i_act_block     (i_act_block),
+    .i_col_block     (i_col_block),
+    .i_bank_block    (i_bank_block),
+    .i_dom_credit    (dom_credit),
+    .i_dom_weight_ok (dom_weight_ok),
+    .i_dom_act_credit(dom_act_credit),
+    .o_bank_hit      (wr_bank_hit),
+    .o_bank_hit_multi(wr_bank_hit_multi),
+    .i_bank_col_ok   (bank_wr_col_ok),
+    .i_bank_act_ok   (bank_act_ok),
+    .i_bank_pre_ok   (bank_pre_ok),
+    .i_bank_hit_multi(bank_hit_multi),
+    .i_bank_row_wait (bank_row_wait),
+    .i_head          (wq_head),
+    .i_head_act_only (bank_head_act_only),
+    .o_avail         (wq_avail),
+    .o_starve        (wq_starve),
+    .o_dom_live      (wr_dom_live),
+    .o_dom_row_live  (wr_dom_row_live),
+    .o_col_cand      (wq_col_cand),
+    .o_col_head      (wq_col_head),
+    .o_col_starve    (wq_col_starve),
+    .o_auto_pre      (wq_auto_pre),
+    .o_row_cand      (wq_row_cand),
+    .o_row_act       (wq_row_act),
+    .o_row_head      (wq_row_head),
+    .o_row_starve    (wq_row_starve),
+    .o_credit        (wq_credit),
+    .o_weight_ok     (wq_weight_ok),
+    .o_act_credit    (wq_act_credit)
   );
 
   // The column candidates of one stage 1 snapshot are all of one direction
@@ -363,17 +430,19 @@ module hz_sched
     .i_entry          (i_rq_entry),
     .i_older          (i_rq_older),
     .i_col_cand       (rq_col_cand),
+    .i_col_head       (rq_col_head),
     .i_col_starve     (rq_col_starve),
     .i_auto_pre       (rq_auto_pre),
     .i_row_cand       (rq_row_cand),
     .i_row_act        (rq_row_act),
+    .i_row_head       (rq_row_head),
     .i_row_starve     (rq_row_starve),
     .i_credit         (rq_credit),
     .i_weight_ok      (rq_weight_ok),
     .i_act_credit     (rq_act_credit),
     .i_reload         (credit_reload),
     .i_act_reload     (act_reload),
-    .i_act_busy       (act_busy),
+    .i_act_busy       (act_busy_r),
     .i_col_grant      (col_grant_r),
     .i_col_bank       (col_bank_r),
     .i_col_domain     (col_domain_r),
@@ -406,17 +475,19 @@ module hz_sched
     .i_entry          (i_wq_entry),
     .i_older          (i_wq_older),
     .i_col_cand       (wq_col_cand),
+    .i_col_head       (wq_col_head),
     .i_col_starve     (wq_col_starve),
     .i_auto_pre       (wq_auto_pre),
     .i_row_cand       (wq_row_cand),
     .i_row_act        (wq_row_act),
+    .i_row_head       (wq_row_head),
     .i_row_starve     (wq_row_starve),
     .i_credit         (wq_credit),
     .i_weight_ok      (wq_weight_ok),
     .i_act_credit     (wq_act_credit),
     .i_reload         (credit_reload),
     .i_act_reload     (act_reload),
-    .i_act_busy       (act_busy),
+    .i_act_busy       (act_busy_r),
     .i_col_grant      (col_grant_r),
     .i_col_bank       (col_bank_r),
     .i_col_domain     (col_domain_r),
@@ -525,66 +596,70 @@ module hz_sched
   endfunction
 
   // Starvation bound of domain d, in cycles, at the reset timing set:
-  //   starve[d] + TURN + ROW + (RQ_DEPTH + WQ_DEPTH - 1) * ROW + MAINT + ABO
+  //   starve[d] + (RQ_DEPTH + WQ_DEPTH) * ENTRY + MAINT + ABO
+  //   ENTRY = max(TURN, ROW) + HEAD, one oldest starving entry served
   //   TURN  = MODE_HOLD + (CWL + 8 + tWTR_L) + pipeline
   //   ROW   = (CWL + 8 + tWR) + tRP + tRCD + pipeline, one close and open of a bank
+  //   HEAD  = head pick and direction registers
   //   MAINT = (CWL + 8 + tWR) + tRP + tRFC1 + block cover, one drain and REFab
   //   ABO   = stop bound + drain + tRP + four tRFM + settle, one episode
   localparam int PIPE_CYCLES = SCHED_LOOKAHEAD + 1;
+  localparam int HEAD_CYCLES = 3;
   localparam int DRAIN_CYCLES = nck_to_cycles(
-    int'(TIMING_RESET.t_cwl) + NCK_PER_CYCLE + int'(TIMING_RESET.t_wr)
+      int'(TIMING_RESET.t_cwl) + NCK_PER_CYCLE + int'(TIMING_RESET.t_wr)
   );
   localparam int TURN_CYCLES = MODE_HOLD + PIPE_CYCLES + nck_to_cycles(
-    int'(TIMING_RESET.t_cwl) + NCK_PER_CYCLE + int'(TIMING_RESET.t_wtr_l)
+      int'(TIMING_RESET.t_cwl) + NCK_PER_CYCLE + int'(TIMING_RESET.t_wtr_l)
   );
   localparam int ROW_CYCLES = DRAIN_CYCLES + PIPE_CYCLES + nck_to_cycles(
-    int'(TIMING_RESET.t_rp)
+      int'(TIMING_RESET.t_rp)
   ) + nck_to_cycles(
-    int'(TIMING_RESET.t_rcd)
+      int'(TIMING_RESET.t_rcd)
   );
+  localparam int ENTRY_CYCLES = ((TURN_CYCLES > ROW_CYCLES) ? TURN_CYCLES : ROW_CYCLES) +
+                                HEAD_CYCLES;
   localparam int MAINT_CYCLES = DRAIN_CYCLES + BLOCK_COVER + nck_to_cycles(
-    int'(TIMING_RESET.t_rp)
+      int'(TIMING_RESET.t_rp)
   ) + nck_to_cycles(
-    int'(TIMING_RESET.t_rfc1)
+      int'(TIMING_RESET.t_rfc1)
   );
   localparam int ABO_CYCLES = 63 + DRAIN_CYCLES + 255 + nck_to_cycles(
-    int'(TIMING_RESET.t_rp)
+      int'(TIMING_RESET.t_rp)
   ) + 4 * nck_to_cycles(
-    int'(TIMING_RESET.t_rfm)
+      int'(TIMING_RESET.t_rfm)
   );
-  localparam int unsigned SERVICE_CYCLES = TURN_CYCLES + ROW_CYCLES + MAINT_CYCLES + ABO_CYCLES +
-                                  (RQ_DEPTH + WQ_DEPTH - 1) * ROW_CYCLES;
+  localparam int unsigned SERVICE_CYCLES = (RQ_DEPTH + WQ_DEPTH) * ENTRY_CYCLES + MAINT_CYCLES +
+                                           ABO_CYCLES;
 
-  // Wait of every pending entry. It restarts after any cycle in which the entry
-  // is throttled or its rank or bank is blocked, because the bound excludes those.
+  // Wait of every pending entry. It restarts in every cycle in which the entry
+  // is throttled (activation budget, periodic quota or rotation phase), because
+  // such an entry is outside the bound until its next interval or period. It
+  // stops while its rank or bank is blocked for maintenance or an ABO episode,
+  // which the MAINT and ABO terms cover once.
   int unsigned rq_wait[RQ_DEPTH];
   int unsigned wq_wait[WQ_DEPTH];
   int unsigned oldest_wait[NUM_DOMAINS];
   int unsigned rq_pending_count;
   int unsigned wq_pending_count;
 
-  function automatic logic entry_exempt(logic throttle, bank_idx_t bank);
+  function automatic logic entry_blocked(bank_idx_t bank);
     logic [RANK_W-1:0] rank;
     rank = bank[BANK_W-1-:RANK_W];
-    return throttle || i_col_block[rank] || i_act_block[rank] || i_act_stop || i_bank_block[bank];
+    return i_col_block[rank] || i_act_block[rank] || i_act_stop || i_bank_block[bank];
   endfunction
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < RQ_DEPTH; i++) begin
-      if (!i_rst_n || !i_ctrl.enable || !i_rq_entry[i].pending || entry_exempt(
-          i_rq_entry[i].throttle, i_rq_entry[i].bank
-        )) begin
+      if (!i_rst_n || !i_ctrl.enable || !i_rq_entry[i].pending || i_rq_entry[i].throttle) begin
         rq_wait[i] <= 0;
-      end else begin
+      end else if (!entry_blocked(i_rq_entry[i].bank)) begin
         rq_wait[i] <= rq_wait[i] + 1;
       end
     end
     for (int i = 0; i < WQ_DEPTH; i++) begin
-      if (!i_rst_n || !i_ctrl.enable || !i_wq_entry[i].pending || entry_exempt(
-          i_wq_entry[i].throttle, i_wq_entry[i].bank
-        )) begin
+      if (!i_rst_n || !i_ctrl.enable || !i_wq_entry[i].pending || i_wq_entry[i].throttle) begin
         wq_wait[i] <= 0;
-      end else begin
+      end else if (!entry_blocked(i_wq_entry[i].bank)) begin
         wq_wait[i] <= wq_wait[i] + 1;
       end
     end
@@ -634,7 +709,7 @@ module hz_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                          o_row_grant.valid ##1 o_row_grant.valid |->
                                          row_bank_r != $past(
-    row_bank_r
+      row_bank_r
   ));
   a_write_idx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -30,12 +30,14 @@ module hz_sched_bank
   // Queue summaries
   input logic [NUM_BANKS-1:0] i_rd_hit,
   input logic [NUM_BANKS-1:0] i_rd_hit_multi,
-  input logic [NUM_BANKS-1:0] i_rd_starve_hit,
-  input logic [NUM_BANKS-1:0] i_rd_starve_miss,
   input logic [NUM_BANKS-1:0] i_wr_hit,
   input logic [NUM_BANKS-1:0] i_wr_hit_multi,
-  input logic [NUM_BANKS-1:0] i_wr_starve_hit,
-  input logic [NUM_BANKS-1:0] i_wr_starve_miss,
+
+  // Oldest starving entry
+  input logic      i_head_valid,
+  input bank_idx_t i_head_bank,
+  input logic      i_head_hit,
+  input logic      i_head_miss,
 
   // Permissions for the issue cycle
   output logic [NUM_BANKS-1:0] o_rd_col_ok,
@@ -43,6 +45,7 @@ module hz_sched_bank
   output logic [NUM_BANKS-1:0] o_act_ok,
   output logic [NUM_BANKS-1:0] o_pre_ok,
   output logic [NUM_BANKS-1:0] o_hit_multi,
+  output logic [NUM_BANKS-1:0] o_head_act_only,
 
   // Banks whose row commands wait on the bank itself, one cycle late
   output logic [NUM_BANKS-1:0] o_row_wait,
@@ -77,7 +80,9 @@ module hz_sched_bank
   logic      [  NUM_BANKS-1:0] rank_col_block;
   logic      [  NUM_BANKS-1:0] rank_wr_flight;
   logic      [  NUM_BANKS-1:0] bg_wr_flight;
+  logic      [  NUM_BANKS-1:0] head_dec;
   logic      [  NUM_BANKS-1:0] starve_pre;
+  logic      [  NUM_BANKS-1:0] head_keep;
   logic      [  NUM_BANKS-1:0] hit_cur;
   logic      [  NUM_BANKS-1:0] col_common;
   logic      [  NUM_RANKS-1:0] rank_act_any;
@@ -156,10 +161,15 @@ module hz_sched_bank
   // ===========================================================================
   // Permissions
   // ===========================================================================
-  // A starving miss takes its bank unless a starving hit is still queued there
-  assign starve_pre  = (i_rd_starve_miss | i_wr_starve_miss) &
-                       ~(i_rd_starve_hit | i_wr_starve_hit) &
-                       ~rank_act_block & ~i_bank_block & {NUM_BANKS{!i_act_stop}};
+  // Only the oldest starving entry overrides the row-hit-first rule. A miss
+  // takes its bank, a hit keeps its row open against every PRE, and a closed
+  // bank opens at its row. Younger starving entries follow the normal rules,
+  // so two of them can never close each other's rows in turn.
+  assign head_dec = {NUM_BANKS{i_head_valid}} & (NUM_BANKS'(1'b1) << i_head_bank);
+  assign starve_pre      = head_dec & {NUM_BANKS{i_head_miss}} & ~rank_act_block & ~i_bank_block &
+                           {NUM_BANKS{!i_act_stop}};
+  assign head_keep = head_dec & {NUM_BANKS{i_head_hit}};
+  assign o_head_act_only = head_dec & {NUM_BANKS{!i_head_hit && !i_head_miss}};
   assign hit_cur = i_write_mode ? i_wr_hit : i_rd_hit;
   assign o_hit_multi = i_rd_hit_multi | i_wr_hit_multi | (i_rd_hit & i_wr_hit);
 
@@ -174,7 +184,7 @@ module hz_sched_bank
                        {NUM_BANKS{!i_act_stop}} & ~row_flight & ~maint_mask;
 
   assign o_pre_ok    = i_bank_ready.pre & i_bank_open & ~i_bank_block & ~rank_act_block &
-                       ~rank_col_block & (~hit_cur | starve_pre) & ~row_flight &
+                       ~rank_col_block & (~hit_cur | starve_pre) & ~head_keep & ~row_flight &
                        ~col_flight & ~maint_mask;
 
   // ===========================================================================
@@ -250,6 +260,8 @@ module hz_sched_bank
   a_col_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                      ((o_rd_col_ok | o_wr_col_ok) & ~i_bank_open) == '0);
+  a_head_row_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_pre_ok & head_keep) == '0);
   a_pre_no_col :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                      (o_pre_ok & (o_rd_col_ok | o_wr_col_ok) & hit_cur) == '0);

@@ -21,12 +21,8 @@ module hz_sched_credit
   output logic [NUM_DOMAINS-1:0] o_credit,
   output logic [NUM_DOMAINS-1:0] o_credit_last,
 
-  // Reload in this cycle, and domains that a reload gives credit
-  output logic                   o_reload,
-  output logic [NUM_DOMAINS-1:0] o_weight_ok,
-
-  // A domain with live work held credit in the previous cycle
-  output logic o_busy
+  // Reload in this cycle
+  output logic o_reload
 );
 
   typedef logic [WEIGHT_W-1:0] credit_t;
@@ -38,7 +34,6 @@ module hz_sched_credit
   logic    [NUM_DOMAINS-1:0] credit_last_nxt;
   logic    [NUM_DOMAINS-1:0] credit_last_r;
   logic    [NUM_DOMAINS-1:0] dom_live_r;
-  logic                      busy_r;
   logic                      reload;
 
   // ===========================================================================
@@ -48,7 +43,6 @@ module hz_sched_credit
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       charge[d]      = i_charge_valid && (i_charge_domain == domain_t'(d));
       credit_left[d] = (credit_r[d] > credit_t'(charge[d]));
-      o_weight_ok[d] = (i_dom_cfg[d].weight != '0);
     end
   end
 
@@ -83,19 +77,16 @@ module hz_sched_credit
       end
       credit_last_r <= '0;
       dom_live_r    <= '0;
-      busy_r        <= 1'b0;
     end else begin
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         credit_r[d] <= credit_nxt[d];
       end
       credit_last_r <= credit_last_nxt;
       dom_live_r    <= i_dom_live;
-      busy_r        <= |(i_dom_live & o_credit);
     end
   end
 
   assign o_credit_last = credit_last_r;
-  assign o_busy        = busy_r;
 
   // ===========================================================================
   // Assertions

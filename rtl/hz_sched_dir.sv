@@ -12,20 +12,33 @@ module hz_sched_dir
   input logic      i_clk,
   input logic      i_rst_n,
   input ctrl_cfg_t i_ctrl,
+  input dom_cfg_t  i_dom_cfg[NUM_DOMAINS],
 
   // Stage 1 queue summaries
   input logic                i_rd_live,
-  input logic                i_rd_starve,
   input logic                i_wr_live,
   input logic                i_wr_urgent,
-  input logic                i_wr_starve,
-  input logic                i_wr_cap,
   input logic [WQ_DEPTH-1:0] i_wr_avail,
+
+  // Write allowance per domain
+  input logic    [   WQ_DEPTH-1:0] i_wq_pending,
+  input domain_t                   i_wq_domain    [WQ_DEPTH],
+  input logic    [NUM_DOMAINS-1:0] i_wr_dom_at_cap,
+  input logic    [NUM_DOMAINS-1:0] i_wr_dom_live,
+
+  // Direction of the oldest starving entry
+  input logic i_head_read,
+  input logic i_head_write,
 
   output logic o_write_mode
 );
 
+  // Read time after a write turn that only a write cap or an urgent write
+  // started, before either may start another
+  localparam int TRIGGER_GAP = 16 * MODE_HOLD;
+
   localparam int HOLD_W = $clog2(MODE_HOLD);
+  localparam int GAP_W = $clog2(TRIGGER_GAP);
   localparam int COUNT_W = WQ_CNT_W;
 
   typedef enum logic {
@@ -33,50 +46,59 @@ module hz_sched_dir
     DIR_WRITE = 1'b1
   } dir_e;
 
-  dir_e                dir_r;
-  dir_e                dir_nxt;
-  logic [  HOLD_W-1:0] hold_r;
-  logic [  HOLD_W-1:0] hold_nxt;
-  logic [   CYC_W-1:0] idle_r;
-  logic [   CYC_W-1:0] idle_nxt;
-  logic [WQ_DEPTH-1:0] avail_r;
-  logic [ COUNT_W-1:0] wr_count_r;
-  logic [ COUNT_W-1:0] wr_count;
-  logic                rd_live_r;
-  logic                rd_starve_r;
-  logic                wr_live_r;
-  logic                wr_urgent_r;
-  logic                wr_starve_r;
-  logic                wr_cap_r;
+  dir_e                   dir_r;
+  dir_e                   dir_nxt;
+  logic [     HOLD_W-1:0] hold_r;
+  logic [     HOLD_W-1:0] hold_nxt;
+  logic [      CYC_W-1:0] idle_r;
+  logic [      CYC_W-1:0] idle_nxt;
+  logic [   WQ_DEPTH-1:0] avail_r;
+  logic [    COUNT_W-1:0] wr_count_r;
+  logic [    COUNT_W-1:0] wr_count;
+  logic                   rd_live_r;
+  logic                   wr_live_r;
+  logic                   wr_urgent_r;
+  logic                   wr_cap_r;
+  logic                   head_read_r;
+  logic                   head_write_r;
 
-  logic                unused_ctrl;
-  logic                idle_run;
-  logic                idle_done;
-  logic                want_write;
-  logic                want_read;
+  logic [    COUNT_W-1:0] dom_pending  [NUM_DOMAINS];
+  logic [NUM_DOMAINS-1:0] dom_full;
+
+  logic                   unused_ctrl;
+  logic                   idle_run;
+  logic                   idle_done;
+  logic                   want_write;
+  logic                   solo_trigger;
+  logic                   solo_r;
+  logic                   solo_nxt;
+  logic [      GAP_W-1:0] gap_r;
+  logic [      GAP_W-1:0] gap_nxt;
+  logic                   want_read;
+  logic                   write_done;
 
   // ===========================================================================
   // Summary registers and write count
   // ===========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      avail_r     <= '0;
-      wr_count_r  <= '0;
-      rd_live_r   <= 1'b0;
-      rd_starve_r <= 1'b0;
-      wr_live_r   <= 1'b0;
-      wr_urgent_r <= 1'b0;
-      wr_starve_r <= 1'b0;
-      wr_cap_r    <= 1'b0;
+      avail_r      <= '0;
+      wr_count_r   <= '0;
+      rd_live_r    <= 1'b0;
+      wr_live_r    <= 1'b0;
+      wr_urgent_r  <= 1'b0;
+      wr_cap_r     <= 1'b0;
+      head_read_r  <= 1'b0;
+      head_write_r <= 1'b0;
     end else begin
-      avail_r     <= i_wr_avail;
-      wr_count_r  <= wr_count;
-      rd_live_r   <= i_rd_live;
-      rd_starve_r <= i_rd_starve;
-      wr_live_r   <= i_wr_live;
-      wr_urgent_r <= i_wr_urgent;
-      wr_starve_r <= i_wr_starve;
-      wr_cap_r    <= i_wr_cap;
+      avail_r      <= i_wr_avail;
+      wr_count_r   <= wr_count;
+      rd_live_r    <= i_rd_live;
+      wr_live_r    <= i_wr_live;
+      wr_urgent_r  <= i_wr_urgent;
+      wr_cap_r     <= |(dom_full & i_wr_dom_live);
+      head_read_r  <= i_head_read;
+      head_write_r <= i_head_write;
     end
   end
 
@@ -91,6 +113,26 @@ module hz_sched_dir
       level[node] = level[2*node] + level[2*node+1];
     end
     wr_count = level[1];
+  end
+
+  // ===========================================================================
+  // Domains at their write cap
+  // ===========================================================================
+  // A domain counts as at its cap when its pending writes leave less room than
+  // the domain-full margin, not only when every entry of its cap is queued. Its
+  // next burst is then held at AW, and a domain that stops a few entries short
+  // of its cap would otherwise never reach the trigger.
+  always_comb begin
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      dom_pending[d] = '0;
+      for (int i = 0; i < WQ_DEPTH; i++) begin
+        dom_pending[d] = dom_pending[d] +
+                         COUNT_W'(i_wq_pending[i] && (i_wq_domain[i] == domain_t'(d)));
+      end
+      dom_full[d] = i_wr_dom_at_cap[d] ||
+                    ((COUNT_W + 1)'(dom_pending[d]) + (COUNT_W + 1)'(i_ctrl.wr_full_margin) >
+                     (COUNT_W + 1)'(i_dom_cfg[d].wr_cap));
+    end
   end
 
   // ===========================================================================
@@ -111,29 +153,50 @@ module hz_sched_dir
   // ===========================================================================
   // Direction
   // ===========================================================================
-  // Starving work of one direction overrides every trigger of the other, and
-  // starving work in both directions alternates at the hold time
-  assign want_write = wr_starve_r ||
-                      (!rd_starve_r && ((wr_count_r >= i_ctrl.wq_high) || wr_urgent_r ||
-                                        wr_cap_r || idle_done));
-  assign want_read  = rd_starve_r ||
-                      (!wr_starve_r && (((wr_count_r <= i_ctrl.wq_low) && !wr_urgent_r) ||
-                                        (!wr_live_r && rd_live_r)));
+  // The oldest starving entry sets the direction over every other trigger. A
+  // domain at its write cap holds write mode below the low watermark too,
+  // because its writes never reach the watermarks on their own.
+  // A domain at its cap or an urgent write starts a write turn of its own, which
+  // costs the other domains two turnarounds. A domain that keeps itself at its
+  // cap could otherwise take that cost from them every few cycles, so such turns
+  // are spaced by TRIGGER_GAP cycles.
+  assign solo_trigger = (wr_urgent_r || wr_cap_r) && (gap_r == '0);
+  assign want_write = head_write_r ||
+                      (!head_read_r && ((wr_count_r >= i_ctrl.wq_high) || solo_trigger ||
+                                        idle_done));
+  // Write mode ends inside its hold time once no write is left to serve, because
+  // the rest of the hold would leave the data bus idle. The turnaround that the
+  // hold protects has then already been paid.
+  assign write_done = (dir_r == DIR_WRITE) && !wr_live_r && rd_live_r && !head_write_r;
+
+  assign want_read  = head_read_r ||
+                      (!head_write_r && (((wr_count_r <= i_ctrl.wq_low) && !wr_urgent_r &&
+                                          !wr_cap_r) || (!wr_live_r && rd_live_r)));
 
   always_comb begin
     dir_nxt  = dir_r;
     hold_nxt = (hold_r != '0) ? hold_r - 1'b1 : hold_r;
+    solo_nxt = solo_r;
+    gap_nxt  = (gap_r != '0) ? gap_r - 1'b1 : gap_r;
     if (!i_ctrl.enable) begin
       dir_nxt  = DIR_READ;
       hold_nxt = '0;
+      solo_nxt = 1'b0;
     end else if (hold_r == '0) begin
       if ((dir_r == DIR_READ) && want_write) begin
         dir_nxt  = DIR_WRITE;
         hold_nxt = HOLD_W'(MODE_HOLD - 1);
+        solo_nxt = !head_write_r && (wr_count_r < i_ctrl.wq_high) && !idle_done;
       end else if ((dir_r == DIR_WRITE) && want_read) begin
         dir_nxt  = DIR_READ;
         hold_nxt = HOLD_W'(MODE_HOLD - 1);
       end
+    end else if (write_done) begin
+      dir_nxt  = DIR_READ;
+      hold_nxt = HOLD_W'(MODE_HOLD - 1);
+    end
+    if (i_ctrl.enable && (dir_r == DIR_WRITE) && (dir_nxt == DIR_READ) && solo_r) begin
+      gap_nxt = GAP_W'(TRIGGER_GAP - 1);
     end
   end
 
@@ -142,10 +205,14 @@ module hz_sched_dir
       dir_r  <= DIR_READ;
       hold_r <= '0;
       idle_r <= '0;
+      solo_r <= 1'b0;
+      gap_r  <= '0;
     end else begin
       dir_r  <= dir_nxt;
       hold_r <= hold_nxt;
       idle_r <= idle_nxt;
+      solo_r <= solo_nxt;
+      gap_r  <= gap_nxt;
     end
   end
 
@@ -153,8 +220,8 @@ module hz_sched_dir
 
   assign unused_ctrl = ^{i_ctrl.ref_enable, i_ctrl.ref_same_bank, i_ctrl.periodic,
                          i_ctrl.ref_postpone, i_ctrl.ref_pullin, i_ctrl.stop_bound,
-                         i_ctrl.rfm_count, i_ctrl.abo_settle, i_ctrl.wr_full_margin,
-                         i_ctrl.prd_period, i_ctrl.prd_quiet, i_ctrl.prd_act_cap};
+                         i_ctrl.rfm_count, i_ctrl.abo_settle, i_ctrl.prd_period,
+                         i_ctrl.prd_quiet, i_ctrl.prd_act_cap, i_ctrl.prd_rot_len};
 
   // ===========================================================================
   // Assertions
@@ -162,9 +229,15 @@ module hz_sched_dir
 `ifndef SYNTHESIS
   a_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                 (dir_nxt != dir_r) && i_ctrl.enable |-> (hold_r == '0));
+                                 (dir_nxt != dir_r) && i_ctrl.enable |->
+                                 (hold_r == '0) || write_done);
   a_disabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ctrl.enable |=> (dir_r == DIR_READ));
+  a_head_one_dir :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(head_read_r && head_write_r));
+  a_gap_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (gap_r != '0) && (dir_r == DIR_WRITE) |-> !solo_r);
   a_count_max :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(wr_count_r) <= WQ_DEPTH);
 `endif

@@ -27,11 +27,9 @@ module hz_sched_elig
   input logic [NUM_DOMAINS-1:0] i_dom_weight_ok,
   input logic [NUM_DOMAINS-1:0] i_dom_act_credit,
 
-  // Per-bank summaries of this queue
+  // Per-bank hit summaries of this queue
   output logic [NUM_BANKS-1:0] o_bank_hit,
   output logic [NUM_BANKS-1:0] o_bank_hit_multi,
-  output logic [NUM_BANKS-1:0] o_bank_starve_hit,
-  output logic [NUM_BANKS-1:0] o_bank_starve_miss,
 
   // Per-bank permissions for the issue cycle
   input logic [NUM_BANKS-1:0] i_bank_col_ok,
@@ -40,20 +38,24 @@ module hz_sched_elig
   input logic [NUM_BANKS-1:0] i_bank_hit_multi,
   input logic [NUM_BANKS-1:0] i_bank_row_wait,
 
-  // Queue summaries for direction and credit
-  output logic                   o_any_live,
-  output logic                   o_urgent_live,
-  output logic                   o_starve_live,
+  // Oldest starving entry, and banks that only it may activate
+  input logic [    DEPTH-1:0] i_head,
+  input logic [NUM_BANKS-1:0] i_head_act_only,
+
+  // Entry and domain summaries for direction, credit and the head
+  output logic [      DEPTH-1:0] o_avail,
+  output logic [      DEPTH-1:0] o_starve,
   output logic [NUM_DOMAINS-1:0] o_dom_live,
   output logic [NUM_DOMAINS-1:0] o_dom_row_live,
-  output logic [      DEPTH-1:0] o_avail,
 
   // Stage 1 registers
   output logic [DEPTH-1:0] o_col_cand,
+  output logic [DEPTH-1:0] o_col_head,
   output logic [DEPTH-1:0] o_col_starve,
   output logic [DEPTH-1:0] o_auto_pre,
   output logic [DEPTH-1:0] o_row_cand,
   output logic [DEPTH-1:0] o_row_act,
+  output logic [DEPTH-1:0] o_row_head,
   output logic [DEPTH-1:0] o_row_starve,
   output logic [DEPTH-1:0] o_credit,
   output logic [DEPTH-1:0] o_weight_ok,
@@ -66,18 +68,15 @@ module hz_sched_elig
   localparam int LEVELS = $clog2(DEPTH);
   localparam int LEAVES = 1 << LEVELS;
 
-  logic [NUM_BANKS-1:0] bank_dec        [      DEPTH];
-  logic [NUM_BANKS-1:0] hit_dec         [      DEPTH];
-  logic [NUM_BANKS-1:0] starve_hit      [      DEPTH];
-  logic [NUM_BANKS-1:0] starve_miss     [      DEPTH];
-  logic [NUM_BANKS-1:0] tree_any        [   2*LEAVES];
-  logic [NUM_BANKS-1:0] tree_multi      [   2*LEAVES];
-  logic [NUM_BANKS-1:0] tree_starve_hit [   2*LEAVES];
-  logic [NUM_BANKS-1:0] tree_starve_miss[   2*LEAVES];
+  logic [NUM_BANKS-1:0] bank_dec       [      DEPTH];
+  logic [NUM_BANKS-1:0] hit_dec        [      DEPTH];
+  logic [NUM_BANKS-1:0] tree_any       [   2*LEAVES];
+  logic [NUM_BANKS-1:0] tree_multi     [   2*LEAVES];
+  logic [    DEPTH-1:0] avail;
   logic [    DEPTH-1:0] live;
-  logic [    DEPTH-1:0] live_by_dom     [NUM_DOMAINS];
+  logic [    DEPTH-1:0] live_by_dom    [NUM_DOMAINS];
   logic [    DEPTH-1:0] row_live;
-  logic [    DEPTH-1:0] row_live_by_dom [NUM_DOMAINS];
+  logic [    DEPTH-1:0] row_live_by_dom[NUM_DOMAINS];
 
   logic [    DEPTH-1:0] col_cand_nxt;
   logic [    DEPTH-1:0] row_cand_nxt;
@@ -87,7 +86,6 @@ module hz_sched_elig
   logic [    DEPTH-1:0] act_credit_nxt;
   logic [    DEPTH-1:0] auto_pre_nxt;
   logic [    DEPTH-1:0] starving;
-  logic [    DEPTH-1:0] urgent;
 
   logic                 dir_match;
 
@@ -101,9 +99,6 @@ module hz_sched_elig
       bank_dec[i] = bank_vec_t'(1) << i_entry[i].bank;
       hit_dec[i]     = bank_dec[i] & {NUM_BANKS{i_entry[i].pending && i_entry[i].row_hit &&
                                                 !i_entry_flight[i]}};
-      starve_hit[i] = hit_dec[i] & {NUM_BANKS{i_entry[i].starving}};
-      starve_miss[i] = bank_dec[i] & {NUM_BANKS{i_entry[i].pending && i_entry[i].row_miss &&
-                                                i_entry[i].starving && !i_entry[i].throttle}};
     end
   end
 
@@ -112,35 +107,25 @@ module hz_sched_elig
 
   // OR trees over the entries, and a two-or-more tree for the hits
   always_comb begin
-    tree_any[0]         = '0;
-    tree_multi[0]       = '0;
-    tree_starve_hit[0]  = '0;
-    tree_starve_miss[0] = '0;
+    tree_any[0]   = '0;
+    tree_multi[0] = '0;
     for (int leaf = 0; leaf < LEAVES; leaf++) begin
       if (leaf < DEPTH) begin
-        tree_any[LEAVES+leaf]         = hit_dec[leaf%DEPTH];
-        tree_starve_hit[LEAVES+leaf]  = starve_hit[leaf%DEPTH];
-        tree_starve_miss[LEAVES+leaf] = starve_miss[leaf%DEPTH];
+        tree_any[LEAVES+leaf] = hit_dec[leaf%DEPTH];
       end else begin
-        tree_any[LEAVES+leaf]         = '0;
-        tree_starve_hit[LEAVES+leaf]  = '0;
-        tree_starve_miss[LEAVES+leaf] = '0;
+        tree_any[LEAVES+leaf] = '0;
       end
       tree_multi[LEAVES+leaf] = '0;
     end
     for (int node = LEAVES - 1; node >= 1; node--) begin
       tree_any[node] = tree_any[2*node] | tree_any[2*node+1];
-      tree_multi[node]       = tree_multi[2*node] | tree_multi[2*node+1] |
-                               (tree_any[2*node] & tree_any[2*node+1]);
-      tree_starve_hit[node] = tree_starve_hit[2*node] | tree_starve_hit[2*node+1];
-      tree_starve_miss[node] = tree_starve_miss[2*node] | tree_starve_miss[2*node+1];
+      tree_multi[node] = tree_multi[2*node] | tree_multi[2*node+1] |
+                         (tree_any[2*node] & tree_any[2*node+1]);
     end
   end
 
-  assign o_bank_hit         = tree_any[1];
-  assign o_bank_hit_multi   = tree_multi[1];
-  assign o_bank_starve_hit  = tree_starve_hit[1];
-  assign o_bank_starve_miss = tree_starve_miss[1];
+  assign o_bank_hit       = tree_any[1];
+  assign o_bank_hit_multi = tree_multi[1];
 
   // ===========================================================================
   // Per-entry eligibility
@@ -157,9 +142,11 @@ module hz_sched_elig
       col_cand_nxt[i] = i_entry[i].pending && i_entry[i].row_hit && i_entry[i].order_ok &&
                         dir_match && i_bank_col_ok[i_entry[i].bank] && !i_entry_flight[i];
 
+      // A closed bank of the head opens only at the head's row
       row_act_nxt[i] = !i_entry[i].row_miss;
       row_cand_nxt[i] = i_entry[i].pending && !i_entry[i].throttle &&
-                        ((closed && i_bank_act_ok[i_entry[i].bank]) ||
+                        ((closed && i_bank_act_ok[i_entry[i].bank] &&
+                          (i_head[i] || !i_head_act_only[i_entry[i].bank])) ||
                          (i_entry[i].row_miss && i_bank_pre_ok[i_entry[i].bank]));
 
       credit_nxt[i] = i_dom_credit[i_entry[i].domain];
@@ -167,14 +154,13 @@ module hz_sched_elig
       act_credit_nxt[i] = i_dom_act_credit[i_entry[i].domain];
       auto_pre_nxt[i] = !i_bank_hit_multi[i_entry[i].bank];
       starving[i] = i_entry[i].starving;
-      urgent[i] = i_entry[i].urgent;
 
       // Throttled misses and maintenance blocks do not count as waiting work
       stuck = (i_entry[i].throttle && !i_entry[i].row_hit) || i_col_block[rank] ||
               i_bank_block[i_entry[i].bank] ||
               (!i_entry[i].row_hit && (i_act_stop || i_act_block[rank]));
-      o_avail[i] = i_entry[i].pending && !stuck;
-      live[i] = o_avail[i] && i_entry[i].order_ok;
+      avail[i] = i_entry[i].pending && !stuck;
+      live[i] = avail[i] && i_entry[i].order_ok;
       row_live[i] = live[i] && !i_entry[i].row_hit && !i_bank_row_wait[i_entry[i].bank];
     end
   end
@@ -193,9 +179,8 @@ module hz_sched_elig
     end
   end
 
-  assign o_any_live    = |live;
-  assign o_urgent_live = |(live & urgent);
-  assign o_starve_live = |(live & starving);
+  assign o_avail  = avail;
+  assign o_starve = live & starving;
 
   // ===========================================================================
   // Stage 1 registers
@@ -203,20 +188,24 @@ module hz_sched_elig
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_col_cand   <= '0;
+      o_col_head   <= '0;
       o_col_starve <= '0;
       o_auto_pre   <= '0;
       o_row_cand   <= '0;
       o_row_act    <= '0;
+      o_row_head   <= '0;
       o_row_starve <= '0;
       o_credit     <= '0;
       o_weight_ok  <= '0;
       o_act_credit <= '0;
     end else begin
       o_col_cand   <= col_cand_nxt;
+      o_col_head   <= col_cand_nxt & i_head;
       o_col_starve <= col_cand_nxt & starving;
       o_auto_pre   <= auto_pre_nxt;
       o_row_cand   <= row_cand_nxt;
       o_row_act    <= row_act_nxt;
+      o_row_head   <= row_cand_nxt & i_head;
       o_row_starve <= row_cand_nxt & starving;
       o_credit     <= credit_nxt;
       o_weight_ok  <= weight_ok_nxt;
@@ -236,6 +225,8 @@ module hz_sched_elig
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_col_starve & ~o_col_cand) == '0);
   a_row_subset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_row_starve & ~o_row_cand) == '0);
+  a_head_subset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_row_head & ~o_row_starve) == '0);
   a_credit_weight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_credit & ~o_weight_ok) == '0);
   a_act_credit_weight :

@@ -16,10 +16,12 @@ module hz_sched_select
 
   // Stage 1 registers
   input logic [DEPTH-1:0] i_col_cand,
+  input logic [DEPTH-1:0] i_col_head,
   input logic [DEPTH-1:0] i_col_starve,
   input logic [DEPTH-1:0] i_auto_pre,
   input logic [DEPTH-1:0] i_row_cand,
   input logic [DEPTH-1:0] i_row_act,
+  input logic [DEPTH-1:0] i_row_head,
   input logic [DEPTH-1:0] i_row_starve,
   input logic [DEPTH-1:0] i_credit,
   input logic [DEPTH-1:0] i_weight_ok,
@@ -61,8 +63,9 @@ module hz_sched_select
   // Column classes: starving, credit in the current rank, credit, current rank, any
   localparam int COL_CLASSES = 5;
   localparam int COL_CLASS_W = $clog2(COL_CLASSES);
-  // Row classes: starving, activation credit, any while no credit holder has row work
-  localparam int ROW_CLASSES = 3;
+  // Row classes: oldest starving, starving, activation credit, any while no
+  // credit holder has row work
+  localparam int ROW_CLASSES = 4;
 
   logic [     RANK_W-1:0] col_rank;
   logic [       BG_W-1:0] col_bg;
@@ -78,6 +81,8 @@ module hz_sched_select
   logic [      DEPTH-1:0] col_class        [COL_CLASSES];
   logic [      DEPTH-1:0] row_class        [ROW_CLASSES];
   logic [      DEPTH-1:0] col_onehot;
+  logic                   col_any;
+  logic                   head_masked;
   logic [      DEPTH-1:0] row_onehot;
   logic [COL_CLASS_W-1:0] unused_col_class;
   logic                   unused_grants;
@@ -138,13 +143,14 @@ module hz_sched_select
   assign col_class[3] = col_ok & cur_rank;
   assign col_class[4] = col_ok;
 
-  assign row_class[0] = row_ok & i_row_starve;
+  assign row_class[0] = row_ok & i_row_head;
+  assign row_class[1] = row_ok & i_row_starve;
   // A domain without activation credit waits while a domain with credit has row
   // work, even when that work is not yet ready. Filling those row slots would
   // take banks and activation windows from the domain with credit, and the
   // share would then drift towards equal.
-  assign row_class[1] = row_ok & act_credit;
-  assign row_class[2] = row_ok & {DEPTH{!i_act_busy}};
+  assign row_class[2] = row_ok & act_credit;
+  assign row_class[3] = row_ok & {DEPTH{!i_act_busy}};
 
   // ===========================================================================
   // Picks
@@ -159,7 +165,7 @@ module hz_sched_select
     .i_rst_n (i_rst_n),
     .i_class (col_class),
     .i_older (i_older),
-    .o_valid (o_col_valid),
+    .o_valid (col_any),
     .o_class (unused_col_class),
     .o_onehot(col_onehot),
     .o_index (o_col_index)
@@ -180,6 +186,13 @@ module hz_sched_select
     .o_onehot(row_onehot),
     .o_index (o_row_index)
   );
+
+  // The oldest starving entry loses its column slot to the previous grant's
+  // rank and bank group rule in every cycle that another candidate takes the
+  // slot, so a stream on one rank would hold it forever. The slot is left
+  // empty for one cycle instead.
+  assign head_masked = |(i_col_head & ~col_ok);
+  assign o_col_valid = col_any && !head_masked;
 
   // ===========================================================================
   // Fields of the winners

@@ -70,9 +70,11 @@ The figures below were measured by `make test` (top-level tests named in the tab
 | Data-bus utilization, random 64-byte reads from four domains | at least 0.70 | 0.855 and 0.857 | `util_random4` seeds 1, 2 |
 | Row hits across bank groups | one column command and one R beat per cycle | 1.00 and 1.00 | `throughput` |
 | Other domains' bandwidth under a single-row hammer, threshold 64, 350 ns RFM, budget 16, single reads | at least 0.85 of unattacked | 0.905 | `hammer_budget` seed 1 |
-| The same with a burst attacker | at least 0.85 of unattacked | 0.789 (missed) | `hammer_budget` seed 2 |
-| The same without a budget (reported only) | none | 0.868 single reads, 0.769 bursts | `hammer_nobudget` |
+| The same with a burst attacker of equal weight | at least 0.85 of unattacked | 0.822 (missed) | `hammer_budget` seed 2 |
+| The same without a budget (reported only) | none | 0.868 single reads, 0.810 bursts | `hammer_nobudget` seeds 1, 2 |
 | Share of two backlogged domains with weights 3:1 and a blocked write | 2.7 to 3.3 | 2.909 | `shares_3to1` |
+| Worst wait of a row-miss reader with threshold 256 beside row-hit streams | within its bound | 319 to 347 cycles | `starve_rowhit` seeds 1 to 6 |
+| Worst write wait of a domain streaming at its write cap beside three readers | below its threshold of 1024 | 803 and 802 cycles | `write_stream` seeds 1, 2 |
 | First RFM after ALERT in demand mode, stop bound 34 | at most 63 cycles | 62 | `maint_sb_bound` |
 | Periodic RFM cycles with and without an attacker | identical | identical, no ALERT | `maint_determinism` |
 | Activations per (domain, bank) per interval | never above the budget | exact | `budget_word` |
@@ -87,14 +89,12 @@ survivor (M27) is waived as equivalent, with its reason in `dv/mutants/waivers.t
 The failing tests below stay in the suite and are listed in `dv/known_issues.txt`, so they do not
 fail CI. The other items are weaknesses or features that are not built yet.
 
-- `write_stream`: the writes of a domain at its write cap are served only once they are starving.
-- `hammer_budget` seed 2: a throttled attacker with multi-beat bursts leaves the others 0.79 of
-  their bandwidth at budget 16, below the 0.85 target.
+- `hammer_budget` seed 2: a throttled attacker with multi-beat bursts and the same weight as the
+  others leaves them 0.82 of their bandwidth at budget 16, below the 0.85 target.
 - `shared_id_throttle`: a domain with a budget of one spends each interval's ACT on a row that the
   next refresh closes before its read, so its reads, and the reads sharing its ID, never complete.
-- `starve_rowhit` seed 1: the scheduler's starvation-bound assertion fires under row-hit streams of
-  other domains. The formal starvation property fails on a related trace (doc/formal.rst).
-- `domain_full` seed 2: an AW of a domain whose status bit is clear waits one cycle.
+- `domain_full` seed 2: an AW of a domain whose status bit is clear waits one cycle. `random_mix`
+  seed 2 shows the same symptom since the scheduler serves starving entries oldest first.
 - The per-domain ALERT, STALL and RFM counters are checked only as ranges, and seven maintenance
   tests switch the counter check off because the reference model and the RTL charge different
   domains in some episodes. The cause is not found yet.
