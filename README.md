@@ -85,6 +85,8 @@ The figures below were measured by `make test` (top-level tests named in the tab
 | The attacker's requests spread over rows and banks instead (reported only) | none | 0.930 single reads, 0.907 bursts at weight 1 against 8, 0.874 bursts at equal weights | `hammer_spread` seeds 1 to 3 |
 | Write bandwidth of a domain streaming writes at its write cap beside three random readers (reported only) | none | 0.015 of the bus, W stalled 41 cycles of 10,920 after its AW was taken | `write_stream` seed 1 |
 | Share of two backlogged domains with weights 3:1 and a blocked write | 2.7 to 3.3 | 2.909 | `shares_3to1` |
+| Worst wait of a row-miss reader with threshold 256 beside row-hit streams | within its bound | 319 to 347 cycles | `starve_rowhit` seeds 1 to 6 |
+| Worst write wait of a domain streaming at its write cap beside three readers | below its threshold of 1024 | 803 and 802 cycles | `write_stream` seeds 1, 2 |
 | First RFM after ALERT in demand mode, stop bound 34 | at most 63 cycles | 62 | `maint_sb_bound` |
 | Periodic RFM cycles with and without an attacker | identical | identical, no ALERT | `maint_determinism` |
 | Activations per (domain, bank) per interval | never above the budget | exact | `budget_word` |
@@ -112,9 +114,8 @@ fail CI. The other items are weaknesses or features that are not built yet.
   periodic ALERT hold in force when demand mode takes effect is never served.
 - `shared_id_throttle`: a domain with a budget of one spends each interval's ACT on a row that the
   next refresh closes before its read, so its reads, and the reads sharing its ID, never complete.
-- `starve_rowhit` seed 1: the scheduler's starvation-bound assertion fires under row-hit streams of
-  other domains. The formal starvation property fails on a related trace (doc/formal.rst).
-- `domain_full` seed 2: an AW of a domain whose status bit is clear waits one cycle.
+- `domain_full` seed 2: an AW of a domain whose status bit is clear waits one cycle. `random_mix`
+  seed 2 shows the same symptom since the scheduler serves starving entries oldest first.
 - The per-domain ALERT, STALL and RFM counters are checked only as ranges, and seven maintenance
   tests switch the counter check off because the reference model and the RTL charge different
   domains in some episodes. The cause is not found yet.
