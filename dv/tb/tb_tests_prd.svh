@@ -214,9 +214,14 @@ class prd_tests;
     end
     for (longint signed index = 1; index < prd_quota.index_of(0, origin + length); index++) begin
       int unsigned spy;
+      bit          own;
       spy = prd_count(SPY, BANK, index, origin, origin + length);
-      check(prd_quota.phase_of(0, index) == int'(phase[SPY]) || spy == 0, $sformatf(
-            "spy activated in period %0d, which is not its phase", index));
+      own = prd_quota.phase_of(0, index) == int'(phase[SPY]);
+      check(own || spy == 0, $sformatf("spy activated in period %0d, which is not its phase",
+                                       index));
+      check(!own || spy == quota[SPY], $sformatf(
+            "run with %0d victim ACTs, spy period %0d: expected its quota of %0d ACTs, seen %0d",
+            victim_acts, index, quota[SPY], spy));
     end
     $display("prd_spy: %0d victim ACTs per period, %0d spy ACTs, the first at origin + %0d",
              victim_acts, spy_cycles.size(), (spy_cycles.size() != 0) ? spy_cycles[0] : -1);
