@@ -100,11 +100,17 @@ fail CI. The other items are weaknesses or features that are not built yet.
 - `domain_full_rule`: an AW of a domain whose status bit was clear two cycles before is held after
   a run of AWs of the same domain, although the domain has room.
 - Periodic mode has no per-domain quotas and rotation yet, so the `prd_` tests fail, and a
-  periodic ALERT hold in force when demand mode takes effect is never served.
-- `shared_id_throttle`: a domain with a budget of one spends each interval's ACT on a row that the
-  next refresh closes before its read, so its reads, and the reads sharing its ID, never complete.
-- `starve_rowhit` seed 1: the scheduler's starvation-bound assertion fires under row-hit streams of
-  other domains. The formal starvation property fails on a related trace (doc/formal.rst).
+  periodic ALERT hold in force when demand mode takes effect is never served (`prd_switch_p2d`).
+- `prd_mode_traffic`: after switches between periodic and demand mode the DRAM model sees up to
+  nine refreshes pulled in, against a limit of four.
+- `shared_id_throttle` seeds 1, 2 and 7: a domain with a budget of one spends each interval's ACT
+  on a row that the next refresh closes before its read, so its reads, and the reads sharing its
+  ID, never complete. Budgets of two, same-bank refresh, no postponement and periodic mode pass.
+- `shared_id_throttle` seed 10: in periodic mode with ALERTs the STALL counters count the cycles of
+  periodic-mode episodes, which the reference model does not expect.
+- `starve_rowhit` seeds 1 and 6: the scheduler's starvation-bound assertion fires under row-hit
+  streams of other domains. The formal starvation property fails on a related trace
+  (doc/formal.rst).
 - `domain_full` seed 2: an AW of a domain whose status bit is clear waits one cycle.
 - The per-domain ALERT, STALL and RFM counters are checked only as ranges, and seven maintenance
   tests switch the counter check off because the reference model and the RTL charge different
