@@ -6,8 +6,8 @@
 // Domain status rule
 // =============================================================================
 // A request presented in cycle n must be taken when its domain's status bit
-// was clear in cycle n - 2, which covers a regulator that reacts one cycle
-// late. The specification leaves open bursts longer than one beat, error
+// was clear in cycle n - 1, or in cycle n - 2, which covers a regulator that
+// reacts one cycle late. The specification leaves open bursts longer than one beat, error
 // bursts, a full write queue and an AW behind a streaming burst, so those
 // are not judged. Nor is an AW whose domain took more than the margin in the
 // three cycles before, because no status bit could have covered that.
@@ -62,14 +62,15 @@ always @(posedge clk) begin
       beats  = int'(axi_awlen) + 1;
       good   = burst_resp(axi_awaddr, axi_awlen, axi_awsize, axi_awburst,
                           model.domain_enabled[domain]) == RESP_SET_OKAY;
-      if (beats == 1 && good && !iso_streaming && !iso_wr_full_hist[1][domain] &&
+      if (beats == 1 && good && !iso_streaming &&
+          !(iso_wr_full_hist[0][domain] && iso_wr_full_hist[1][domain]) &&
           iso_aw_beats - iso_wr_freed < WQ_DEPTH &&
           iso_recent_beats[0][domain] + iso_recent_beats[1][domain] +
           iso_recent_beats[2][domain] + 1 <= int'(cfg_sched[21:16])) begin
         iso_aw_checked++;
         if (!axi_awready) begin
           test_error($sformatf(
-                     "AW of domain %0d held although its status bit was clear two cycles before (%0d of %0d write queue entries in use)",
+                     "AW of domain %0d held although its status bit was clear one or two cycles before (%0d of %0d write queue entries in use)",
                      domain,
                      iso_aw_beats - iso_wr_freed,
                      WQ_DEPTH
@@ -77,10 +78,11 @@ always @(posedge clk) begin
         end
       end
     end
-    if (iso_full_rule && axi_arvalid && !iso_rd_full_hist[1][axi_aruser]) begin
+    if (iso_full_rule && axi_arvalid &&
+        !(iso_rd_full_hist[0][axi_aruser] && iso_rd_full_hist[1][axi_aruser])) begin
       iso_ar_checked++;
       if (!axi_arready) begin
-        test_error($sformatf("AR of domain %0d held although its status bit was clear two cycles before",
+        test_error($sformatf("AR of domain %0d held although its status bit was clear one or two cycles before",
                              axi_aruser));
       end
     end
