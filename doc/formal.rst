@@ -156,10 +156,15 @@ Task                    Properties            Engine               Depth      Re
 ``sched:cover``         reachability          smtbmc yices         24         pass      791
 ======================  ====================  ===================  =========  ========  ==========
 
-The table was taken before the opened-row and quiet-window rules were added to ``hz_refresh``
-(maintenance specification, sections 2.1 and 6.1.1). After that change ``alert_rfm:bmc_b7`` was
-rerun and passed at depth 40 in 305 s, and the ``alert_rfm`` harness simulation passed its 40 runs
-with seeds 1 to 4. The other tasks were not rerun.
+The table was taken before the opened-row and quiet-window rules and the forced-refresh claim order
+were added to ``hz_refresh`` (maintenance specification, sections 2.1, 2.2 and 6.1.1). On the
+revision with those changes ``alert_rfm:bmc_free`` (272 s) and ``alert_rfm:bmc_b7`` (120 s) were
+rerun and passed at depth 40, and the ``alert_rfm`` harness simulation passed its 40 runs with seeds
+1 to 6. The other tasks were not rerun. The harness simulation had found two faults of an earlier
+state of the change, both fixed: a claim at the postponement limit that the same rank took again at
+the end of each unit while the other rank was past the limit (``a_debt_range``), and a late RFM job
+of the other rank winning a tie with its PREA against the first RFM of the subchannel (F2 one cycle
+late).
 
 The cover tasks show that the monitors are not vacuous. They reach an RFMab one cycle inside the
 F1 bound, an RFMab after an ALERT that found maintenance under way, the last ACT that the RTL lets

@@ -6,11 +6,13 @@ Refresh, RFM and ALERT Back-Off
 ========
 
 Maintenance is split between two units. ``hz_refresh`` owns the refresh-interval
-grid, the refresh policy, the periodic activation cap and one maintenance
-sequencer per rank (``hz_refresh_seq``, instantiated twice). ``hz_prac``
-synchronizes ALERT_n, runs the ALERT back-off (ABO) episodes, keeps the
-attribution and the activation budgets, and generates the periodic RFM grid.
-Every maintenance command goes through slot 1 at ROW_PHASE.
+grid, the refresh policy, the periodic activation cap, the opened-row state of
+the banks, the stages of the quiet windows (``hz_refresh_window``, one per rank
+and grid) and one maintenance sequencer per rank (``hz_refresh_seq``,
+instantiated twice). ``hz_prac`` synchronizes ALERT_n, runs the ALERT back-off
+(ABO) episodes, keeps the attribution and the activation budgets, and generates
+the periodic RFM grid. Every maintenance command goes through slot 1 at
+ROW_PHASE.
 
 A sequencer serves one job at a time: the post-reset precharge, a demand RFM
 burst, a REFab, one REFsb, or a scheduled command of the periodic grid. For
@@ -26,7 +28,7 @@ Refresh jobs and scheduled windows assert ``o_act_block`` alone first, so that
 a row the scheduler has just opened can still take its column command before
 the rank is closed. Refresh jobs keep columns open until every such row has had
 its column (section 2.1), and scheduled windows for a fixed number of cycles
-(section 6.1). Only then are the column or bank-set blocks asserted. Demand RFM
+(section 6.1.1). Only then are the column or bank-set blocks asserted. Demand RFM
 jobs block activations and columns together.
 
 A REFsb also gates ACTs to the other bank sets of its rank for tRREFD, which
