@@ -134,12 +134,16 @@ is also abandoned when the other rank claims a forced refresh, so the wait never
 delays the other rank's obligation.
 
 A row opened for a write while the scheduler is in read mode may wait for its
-column until the scheduler turns to writes. The wait is bounded all the same,
-because it ends when the refresh becomes forced. A refresh that is not forced
-starts with a debt of at least P (or when the rank has no pending request, in
-which case no opened row waits), so the wait ends within 2 x tREFI - W cycles
-(section 2.2). Activations to the rank are blocked during the wait, and row
-hits on open rows continue.
+column until the scheduler turns to writes. So that the rank is not kept without
+activations for that time, step 2 lasts at most ``HOLD_CYCLES`` (20) cycles from
+the activation block. A job whose rows are still waiting then gives way: the
+blocks are released, those banks are marked, and the rank starts no refresh
+that is not forced until every marked bank has had its column or has been
+closed. The row keeps its wait all the same, and it ends, at the latest, when
+the refresh becomes forced (section 2.2). A refresh that is not forced starts
+with a debt of at least P (or when the rank has no pending request, in which
+case no opened row waits), so the wait ends within 2 x tREFI - W cycles. Row
+hits on open rows continue during step 2.
 
 2.2 Forced refresh
 ------------------
@@ -512,8 +516,10 @@ t_periodic(_burst)         Every scheduled command on its grid cycle, cap, no la
 t_periodic_alert           ALERT in periodic mode, no RFM off the grid
 t_periodic_quiet           Quiet window of 31 with WR-only traffic
 t_periodic_switch          Demand to periodic at a boundary, grid unchanged
-t_open_drain(_sb)          Stub serves opened rows first, no unforced refresh closes one unused
-t_open_drain_forced        One opened row never served, refresh waits until forced, P + 1 kept
+t_open_drain(_sb)          Stub serves opened rows first, no unforced refresh closes one unused,
+                           activations never held alone for more than 21 cycles
+t_open_drain_forced        One opened row never served, the refresh gives way after 20 cycles
+                           and is forced later, P + 1 kept
 t_open_drain_alert         The same with random ALERTs, the RFM skips the wait
 t_sb_rfm4                  Same-bank, four RFMs per episode, random ALERTs, debt within P + 1
 t_quiet_stages             One ACT per window from 3 cycles before to 3 after the ACT stop,
@@ -531,9 +537,10 @@ t_grid                     RFM grid, quiet window and mode latch across mode cha
 The postponement limit is guaranteed only when tREFI is at least the window W
 of section 2.2, or when W is at most 2 x tREFI and P is at least 1.
 
-A row opened for a write in read mode can hold a refresh in the opened-row wait
-until the refresh is forced, and activations to the rank stay blocked for that
-time (section 2.1).
+A row opened for a write in read mode can defer the refresh of its rank until
+the refresh is forced, which then closes the row before its column (section
+2.1). A domain whose only ACT of an interval goes to such a write can lose it in
+that interval.
 
 The per-rank bound of section 3.2 is checked by assertions in simulation. The
 formal proofs cover the first RFM on the subchannel only.

@@ -86,6 +86,8 @@ module hz_refresh
   logic     [     NUM_RANKS-1:0] seq_idle;
   logic     [     NUM_RANKS-1:0] seq_in_refresh;
   logic     [     NUM_RANKS-1:0] seq_ref_hold;
+  logic     [     NUM_RANKS-1:0] seq_ref_defer;
+  logic     [     NUM_RANKS-1:0] rank_deferred;
   logic     [     NUM_RANKS-1:0] seq_rfm_arm;
   logic     [     NUM_RANKS-1:0] seq_ready;
   logic     [     NUM_RANKS-1:0] seq_ref_done;
@@ -99,6 +101,7 @@ module hz_refresh
   logic     [     NUM_RANKS-1:0] sched_prea;
   logic     [     NUM_BANKS-1:0] cap_block_r;
   logic     [     NUM_BANKS-1:0] opened_r;
+  logic     [     NUM_BANKS-1:0] deferred_r;
   logic     [     NUM_RANKS-1:0] force_r;
   logic     [     NUM_RANKS-1:0] claim;
 
@@ -152,9 +155,12 @@ module hz_refresh
         .o_idle          (seq_idle[r]),
         .o_in_refresh    (seq_in_refresh[r]),
         .o_ref_hold      (seq_ref_hold[r]),
+        .o_ref_defer     (seq_ref_defer[r]),
         .o_ref_done      (seq_ref_done[r]),
         .o_slot_late     (seq_slot_late[r])
     );
+
+    assign rank_deferred[r] = |deferred_r[BASE+:BANKS_PER_RANK];
 
     assign o_bank_block[BASE+:BANKS_PER_RANK] = seq_bank_block[r] |
                                                 cap_block_r[BASE+:BANKS_PER_RANK];
@@ -301,7 +307,7 @@ module hz_refresh
     assign candidate[r] = want[r] && seq_idle[r] && !seq_in_refresh[NUM_RANKS-1-r] &&
                           !force_r[NUM_RANKS-1-r] &&
                           (ref_force[r] || (!i_rfm_req[r] && (seq_rfm_busy == '0) &&
-                                            (abo_hold_r == '0)));
+                                            (abo_hold_r == '0) && !rank_deferred[r]));
 
     // The claim is held to the end of the unit
     always_comb begin
@@ -538,21 +544,33 @@ module hz_refresh
     localparam int SET = b % BANKS_PER_BG;
 
     logic in_rank;
+    logic bank_act;
+    logic bank_close;
 
     assign in_rank = (i_issued1.slot.rank == RANK_W'(unsigned'(RANK)));
+    assign bank_act = bus_act && (slot_bank(i_issued1.slot) == BANK_W'(unsigned'(b)));
+    assign bank_close = (bus_col && (slot_bank(
+        i_issued0.slot
+    ) == BANK_W'(unsigned'(b)))) || (bus_pre && (slot_bank(
+        i_issued1.slot
+    ) == BANK_W'(unsigned'(b)))) || (bus_rank_close && in_rank) ||
+        (bus_set_close && in_rank && (i_issued1.slot.ba == BA_W'(unsigned'(SET))));
 
+    // A row that made a refresh give way holds off the next refresh of its
+    // rank until it has had its column or is closed, unless that refresh is
+    // forced
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        opened_r[b] <= 1'b0;
-      end else if (bus_act && (slot_bank(i_issued1.slot) == BANK_W'(unsigned'(b)))) begin
-        opened_r[b] <= 1'b1;
-      end else if ((bus_col && (slot_bank(
-              i_issued0.slot
-          ) == BANK_W'(unsigned'(b)))) || (bus_pre && (slot_bank(
-              i_issued1.slot
-          ) == BANK_W'(unsigned'(b)))) || (bus_rank_close && in_rank) ||
-              (bus_set_close && in_rank && (i_issued1.slot.ba == BA_W'(unsigned'(SET))))) begin
-        opened_r[b] <= 1'b0;
+        opened_r[b]   <= 1'b0;
+        deferred_r[b] <= 1'b0;
+      end else if (bank_act) begin
+        opened_r[b]   <= 1'b1;
+        deferred_r[b] <= 1'b0;
+      end else if (bank_close) begin
+        opened_r[b]   <= 1'b0;
+        deferred_r[b] <= 1'b0;
+      end else if (seq_ref_defer[RANK] && opened_r[b]) begin
+        deferred_r[b] <= 1'b1;
       end
     end
   end

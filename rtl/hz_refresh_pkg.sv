@@ -36,6 +36,11 @@ package hz_refresh_pkg;
   localparam int DEBT_W = 5;
   localparam int REF_LIMIT_MAX = 4;
 
+  // Longest wait of a refresh for opened rows before it gives way, counted
+  // from the activation block
+  localparam int HOLD_CYCLES = 20;
+  localparam int SEQ_COUNT_W = 5;
+
   // Drain, cover and settle cycles added to the forced-refresh window
   localparam int FORCE_MARGIN_CYCLES = 64;
 

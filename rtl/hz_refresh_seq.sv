@@ -55,6 +55,7 @@ module hz_refresh_seq
     output logic                      o_idle,
     output logic                      o_in_refresh,
     output logic                      o_ref_hold,
+    output logic                      o_ref_defer,
     output logic                      o_ref_done,
     output logic                      o_slot_late
 );
@@ -66,8 +67,8 @@ module hz_refresh_seq
   seq_state_e                      state_nxt;
   seq_job_e                        job_r;
   seq_job_e                        job_nxt;
-  logic       [               1:0] count_r;
-  logic       [               1:0] count_nxt;
+  logic       [   SEQ_COUNT_W-1:0] count_r;
+  logic       [   SEQ_COUNT_W-1:0] count_nxt;
   cmd_e                            last_cmd_r;
   cmd_e                            last_cmd_nxt;
   logic       [          BA_W-1:0] ba_r;
@@ -371,9 +372,11 @@ module hz_refresh_seq
 
       // Opened rows take their column before the rank or set is closed. A
       // forced refresh does not wait, and a claim of the other rank ends the
-      // wait of a refresh that is not forced.
+      // wait of a refresh that is not forced. A row still waiting after
+      // HOLD_CYCLES (a write opened in read mode) makes the refresh give way,
+      // so that the rank is not held without activations for long.
       SEQ_HOLD: begin
-        if (int'(count_r) < BLOCK_COVER) begin
+        if (int'(count_r) < HOLD_CYCLES) begin
           count_nxt = count_r + 1'b1;
         end
         case (job_r)
@@ -403,10 +406,14 @@ module hz_refresh_seq
               state_nxt     = SEQ_IDLE;
               job_nxt       = JOB_NONE;
               act_block_nxt = 1'b0;
-            end else if (i_ref_force || ((int'(count_r) == BLOCK_COVER) && !any_opened)) begin
+            end else if (i_ref_force || ((int'(count_r) >= BLOCK_COVER) && !any_opened)) begin
               state_nxt     = SEQ_COVER;
               count_nxt     = '0;
               col_block_nxt = 1'b1;
+            end else if (int'(count_r) == HOLD_CYCLES) begin
+              state_nxt     = SEQ_IDLE;
+              job_nxt       = JOB_NONE;
+              act_block_nxt = 1'b0;
             end
           end
           JOB_REFSB: begin
@@ -414,11 +421,15 @@ module hz_refresh_seq
               state_nxt     = SEQ_IDLE;
               job_nxt       = JOB_NONE;
               act_block_nxt = 1'b0;
-            end else if (i_ref_force || ((int'(count_r) == BLOCK_COVER) && !set_opened)) begin
+            end else if (i_ref_force || ((int'(count_r) >= BLOCK_COVER) && !set_opened)) begin
               state_nxt      = SEQ_COVER;
               count_nxt      = '0;
               act_block_nxt  = 1'b0;
               bank_block_nxt = bank_set(ba_r);
+            end else if (int'(count_r) == HOLD_CYCLES) begin
+              state_nxt     = SEQ_IDLE;
+              job_nxt       = JOB_NONE;
+              act_block_nxt = 1'b0;
             end
           end
           JOB_NONE, JOB_INIT, JOB_RFM: begin
@@ -604,6 +615,9 @@ module hz_refresh_seq
   assign o_ref_hold   = (state_r == SEQ_HOLD) && ((job_r == JOB_REFAB) || (job_r == JOB_REFSB)) &&
                         (ref_timer_r == '0);
   assign o_ref_done = granted_ref && (job_r != JOB_SLOT);
+  assign o_ref_defer  = (state_r == SEQ_HOLD) && ((job_r == JOB_REFAB) || (job_r == JOB_REFSB)) &&
+                        (int'(count_r) == HOLD_CYCLES) && (state_nxt == SEQ_IDLE) && !ref_yield &&
+                        !(i_ref_abort && !i_ref_force);
 
   // A slot is late when its command cannot be decided in the slot cycle and
   // no earlier scheduled command of this rank is waiting or still running.

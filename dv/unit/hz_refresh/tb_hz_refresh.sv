@@ -382,6 +382,8 @@ module tb_hz_refresh;
   // Opened-row drain and quiet-window probes
   bit                     wasted           [NUM_RANKS];
   int                     hold_cols;
+  int                     hold_run         [NUM_RANKS];
+  int                     hold_longest;
   int                     forced_waste;
   longint                 probe_target;
   longint                 probe_stop;
@@ -933,6 +935,16 @@ module tb_hz_refresh;
       end
       if (act_stop) stop_seen = 1'b1;
 
+      // A refresh holds activations alone for at most HOLD_CYCLES
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (act_block[r] && !col_block[r] && !ctrl.periodic && !act_stop) hold_run[r]++;
+        else hold_run[r] = 0;
+        if (hold_run[r] > hold_longest) hold_longest = hold_run[r];
+        if (drain_check && hold_run[r] > hz_refresh_pkg::HOLD_CYCLES + 1) begin
+          fail($sformatf("rank %0d activations held by a refresh for %0d cycles", r, hold_run[r]));
+        end
+      end
+
       // The model's episode is over once the RFMs, tRFM and settle have passed
       if (ep_live && alert_n && release_at < 0 &&
           owed[0] == 0 && owed[1] == 0 &&
@@ -1350,6 +1362,8 @@ module tb_hz_refresh;
     prd_alerts       = 0;
     prd_falls        = 0;
     hold_cols        = 0;
+    hold_longest     = 0;
+    hold_run         = '{0, 0};
     forced_waste     = 0;
     probe_target     = -1;
     probe_stop       = -1;
@@ -1519,10 +1533,11 @@ module tb_hz_refresh;
       );
     if (drain_check)
       $display(
-          "INFO %s: %0d columns to opened rows under a refresh hold, %0d forced closes",
+          "INFO %s: %0d columns to opened rows under a refresh hold, %0d forced closes, longest hold %0d",
           test_name,
           hold_cols,
-          forced_waste
+          forced_waste,
+          hold_longest
       );
     if (switch_mode != 0)
       $display(
