@@ -114,3 +114,17 @@ two or more pins carries a wire, the last iteration of the detailed router ends 
 violation, and the setup and hold slack at 350 MHz are non-negative at the slow (``WC``) and fast
 (``BC``) corners, with the extracted parasitics of ``6_final.spef``. Every input and output port
 has separate minimum and maximum delays (section 1).
+
+4.1 Layout results
+------------------
+
+One layout has been started, of ``hz_sched`` at the small build (9,983 cells, 41 percent
+utilization), with two threads. Floorplan, placement, clock tree synthesis and global routing
+completed in about 35 minutes. After global routing, with parasitics estimated from the global
+routes, the worst setup slack was +752 ps and no endpoint violated setup or hold. The first
+iteration of the detailed router ended with 4,519 DRC violations, and the router was then stopped
+by the kernel's out-of-memory killer at 3.6 GB while other jobs filled the 23 GB of the machine.
+No unit has therefore been routed to completion, and the sign-off checks have not passed on any
+layout yet. The Icarus reset check of section 4 passed on the synthesized small build. The
+Verilator run of ``single_rw`` on that netlist has not been completed, because its build was
+stopped to free memory.

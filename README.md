@@ -86,6 +86,8 @@ The figures below were measured by `make test` (top-level tests named in the tab
 | Periodic RFM cycles with and without an attacker | identical | identical, no ALERT | `maint_determinism` |
 | Activations per (domain, bank) per interval | never above the budget | exact | `budget_word` |
 | Full-size synthesis, slow corner, before placement, previous scheduler and refresh revision | 2857 ps | worst slack +281 ps, 452,816 cells | `make synth` |
+| Small build (`HZ_REDUCED`) synthesis, slow corner, before placement | 2857 ps | worst slack +716 ps, 119,204 cells | `HZ_REDUCED=1 bash syn/run_synth.sh` |
+| Small build netlist leaving reset from X, control outputs known | every cycle | known in all 64 cycles checked | `syn/gate_sim.sh` |
 
 The last run of `bash .ci/run` on a clean clone, before coverage and formal joined CI, took 21
 minutes on 8 cores. `make test` gave 371 passed, 0 failed and 7 known failures, and `make mutants` killed 29 of the 30 planted faults. The
@@ -119,6 +121,7 @@ fail CI. The other items are weaknesses or features that are not built yet.
 - An ACT in the two cycles before an interval boundary is not counted against the budget, so a
   domain can exceed its budget by one ACT per bank in an interval.
 - The small build is 119,204 cells, three times the 40,000 cells that one layout run can take, so
-  `make pnr` lays it out unit by unit (doc/synthesis.rst). No layout has completed yet.
+  `make pnr` lays it out unit by unit (doc/synthesis.rst). No unit has been routed to completion
+  yet, and the top-level test on the small-build netlist has not been run.
 - The cover task of the scheduler harness does not finish within the formal time limit, because
   writing its traces takes most of the time (doc/formal.rst).
