@@ -100,23 +100,25 @@ first.
 =========
 
 The figures below come from one partial run of the suite on an 8-core machine shared with other
-jobs. It contains the 80 top-level runs and the unit tests of ``hz_axi_front``, ``hz_dfi_if``,
-``hz_prac``, ``hz_refresh`` and ``hz_sched`` (199 data files). The unit builds of
-``hz_bank_timing``, ``hz_req_queue`` and ``hz_csr`` did not finish in that run, so their unit tests
-are missing from it, and a full ``make test`` with coverage has not been run yet. The following
-table gives the result of ``scripts/coverage.py`` on the merged file.
+jobs. It contains the 80 top-level runs and the unit tests of every unit except
+``hz_bank_timing`` (233 data files). The ``hz_bank_timing`` unit testbench compiles to one C++
+function of about 320,000 lines (27 MB of C++ without coverage, 42 MB with it), and its compile was
+stopped by the out-of-memory killer after 100 minutes, so its unit tests are missing from the run.
+A full ``make test`` with coverage has not been run yet. The following table gives the result of
+``scripts/coverage.py`` on the merged file.
 
 =================  ==========  ===========  ============  ======
 Measure            Hit         Total        Excluded      Result
 =================  ==========  ===========  ============  ======
 RTL line points    392         399          41            98.2 %
-RTL branch points  586         594          40            98.7 %
+RTL branch points  589         594          40            99.2 %
 Cover points       39          42           none          93 %
 =================  ==========  ===========  ============  ======
 
 The cover points not hit are ``c_periodic_late``, ``c_quota_set`` and ``c_quota_over``. The least
-covered files are ``hz_csr_counter.sv`` (8 of 9 points), ``hz_csr_counter_bank.sv`` (10 of 11),
-``hz_csr.sv`` (92 of 99), ``hz_sched_elig.sv`` (14 of 15) and ``hz_sched_dir.sv`` (21 of 22).
+covered files are ``hz_sched_elig.sv`` (14 of 15 points), ``hz_csr.sv`` (93 of 99),
+``hz_sched_dir.sv`` (21 of 22), ``hz_refresh_seq.sv`` (121 of 124) and ``hz_refresh.sv`` (90 of
+91).
 
 The coverage build runs the tests about 1.5 times slower than the build without coverage
 (``util_random4`` seed 1 took 6.0 s against 3.9 s, and three ``hz_refresh`` unit tests 4.7 s

@@ -86,7 +86,7 @@ The figures below were measured by `make test` (top-level tests named in the tab
 | Periodic RFM cycles with and without an attacker | identical | identical, no ALERT | `maint_determinism` |
 | Activations per (domain, bank) per interval | never above the budget | exact | `budget_word` |
 | Full-size synthesis, slow corner, before placement, previous scheduler and refresh revision | 2857 ps | worst slack +281 ps, 452,816 cells | `make synth` |
-| RTL line and branch coverage, partial suite (doc/coverage.rst) | at least 90 percent each | 98.2 and 98.7 percent, 39 of 42 cover points | `make coverage` |
+| RTL line and branch coverage, partial suite (doc/coverage.rst) | at least 90 percent each | 98.2 and 99.2 percent, 39 of 42 cover points | `make coverage` |
 | Small build (`HZ_REDUCED`) synthesis, slow corner, before placement | 2857 ps | worst slack +716 ps, 119,204 cells | `HZ_REDUCED=1 bash syn/run_synth.sh` |
 | Small build netlist leaving reset from X, control outputs known | every cycle | known in all 64 cycles checked | `syn/gate_sim.sh` |
 
