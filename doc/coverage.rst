@@ -99,4 +99,27 @@ first.
 4 Results
 =========
 
-RESULTS
+The figures below come from one partial run of the suite on an 8-core machine shared with other
+jobs. It contains the 80 top-level runs and the unit tests of every unit except
+``hz_bank_timing`` (233 data files). The ``hz_bank_timing`` unit testbench compiles to one C++
+function of about 320,000 lines (27 MB of C++ without coverage, 42 MB with it), and its compile was
+stopped by the out-of-memory killer after 100 minutes, so its unit tests are missing from the run.
+A full ``make test`` with coverage has not been run yet. The following table gives the result of
+``scripts/coverage.py`` on the merged file.
+
+=================  ==========  ===========  ============  ======
+Measure            Hit         Total        Excluded      Result
+=================  ==========  ===========  ============  ======
+RTL line points    392         399          41            98.2 %
+RTL branch points  589         594          40            99.2 %
+Cover points       39          42           none          93 %
+=================  ==========  ===========  ============  ======
+
+The cover points not hit are ``c_periodic_late``, ``c_quota_set`` and ``c_quota_over``. The least
+covered files are ``hz_sched_elig.sv`` (14 of 15 points), ``hz_csr.sv`` (93 of 99),
+``hz_sched_dir.sv`` (21 of 22), ``hz_refresh_seq.sv`` (121 of 124) and ``hz_refresh.sv`` (90 of
+91).
+
+The coverage build runs the tests about 1.5 times slower than the build without coverage
+(``util_random4`` seed 1 took 6.0 s against 3.9 s, and three ``hz_refresh`` unit tests 4.7 s
+against 3.3 s).
