@@ -20,11 +20,19 @@ VFLAGS     := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 COVERAGE   ?= 1
 COV_DIR     = $(abspath $(BUILD))/coverage
 ifeq ($(COVERAGE),1)
-VFLAGS     += --coverage-line --coverage-user
+COV_FLAGS  := --coverage-line --coverage-user
 RUNNER     := .run
 else
+COV_FLAGS  :=
 RUNNER     :=
 endif
+
+# The hz_bank_timing testbench compiles to one very large function, which
+# takes over an hour with coverage, so that unit test runs without it. The
+# top-level tests give the coverage of hz_bank_timing.
+NOCOV_UNITS := hz_bank_timing
+unit_cov     = $(if $(filter $(1),$(NOCOV_UNITS)),,$(COV_FLAGS))
+unit_runner  = $(if $(filter $(1),$(NOCOV_UNITS)),,$(RUNNER))
 export HZ_COV_DIR = $(COV_DIR)/data
 
 # Mutant builds differ from the test builds in one module, so a shared
@@ -71,11 +79,11 @@ test-unit: $(addprefix unit-,$(UNITS))
 
 unit-%:
 	mkdir -p $(BUILD)/unit/$* $(BUILD)/results $(HZ_COV_DIR)
-	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$*/obj -f $(RTL_F) \
+	$(VERILATOR) $(VFLAGS) $(call unit_cov,$*) -Mdir $(BUILD)/unit/$*/obj -f $(RTL_F) \
 	  -f dv/unit/$*/tb.f --top-module tb_$* -o tb_$* > $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit/$*/build.log; echo "FAIL unit_$*_build" > $(BUILD)/results/unit_$*.txt; exit 1; }
 	cp scripts/cov_run.sh $(BUILD)/unit/$*/obj/tb_$*.run
-	bash dv/unit/$*/run.sh $(BUILD)/unit/$*/obj/tb_$*$(RUNNER) $(BUILD)/results/unit_$*.txt
+	bash dv/unit/$*/run.sh $(BUILD)/unit/$*/obj/tb_$*$(call unit_runner,$*) $(BUILD)/results/unit_$*.txt
 
 test-top: top-bin
 	mkdir -p $(HZ_COV_DIR)
@@ -83,7 +91,7 @@ test-top: top-bin
 
 top-bin:
 	mkdir -p $(BUILD)/top $(BUILD)/results
-	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top/obj -f $(RTL_F) -f dv/tb/tb.f -f dv/cov/hz_cov.f \
+	$(VERILATOR) $(VFLAGS) $(COV_FLAGS) -Mdir $(BUILD)/top/obj -f $(RTL_F) -f dv/tb/tb.f -f dv/cov/hz_cov.f \
 	  --top-module tb_top -o tb_top > $(BUILD)/top/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/top/build.log; echo "FAIL top_build" > $(BUILD)/results/top.txt; exit 1; }
 	cp scripts/cov_run.sh $(BUILD)/top/obj/tb_top.run
