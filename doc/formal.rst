@@ -158,7 +158,7 @@ Task                    Properties            Engine               Depth      Re
 
 The table was taken before the opened-row and quiet-window rules and the forced-refresh claim order
 were added to ``hz_refresh`` (maintenance specification, sections 2.1, 2.2 and 6.1.1). On the
-revision with those changes ``alert_rfm:bmc_free`` (272 s) and ``alert_rfm:bmc_b7`` (120 s) were
+revision with those changes ``alert_rfm:bmc_free`` (285 s) and ``alert_rfm:bmc_b7`` (160 s) were
 rerun and passed at depth 40, and the ``alert_rfm`` harness simulation passed its 40 runs with seeds
 1 to 6. The other tasks were not rerun. The harness simulation had found two faults of an earlier
 state of the change, both fixed: a claim at the postponement limit that the same rank took again at
