@@ -184,3 +184,68 @@ paths, same-bank refresh and PREsb, tRRD and tFAW, more than one bank per rank, 
 apply, activation budgets and the refresh postponement rules. The counter arithmetic of the bank
 timing unit is not modelled, because the pipeline model uses cycle counters with the same lookahead.
 That arithmetic is checked by the bank timing unit tests against an nCK reference.
+
+8 Reference model of the counters
+=================================
+
+The top-level testbench carries one transaction-level reference model (``dv/tb/tb_ref_model.sv``),
+written from the specification. Besides every AXI response it predicts every per-domain and global
+counter from the command bus and ALERT_n, and each test compares the prediction with the counters
+read over APB at its end. The counter check is on in every top-level test.
+
+8.1 Precision
+-------------
+
+The cycle at which a command on the bus reaches its counter is not yet stated by the interface
+specification, so an event within six cycles of a read or a clear may or may not be in the value.
+The following table gives what the model predicts for each counter.
+
+==========================  ======================================================================
+Counter                     Prediction
+==========================  ======================================================================
+ACT, BYTES, REF, PRD_RFM    Count of bus commands, exact apart from the six-cycle lag
+EPISODE                     Exact for an episode that starts with no episode active. A fall of
+                            ALERT_n inside an episode may or may not add a follow-on episode.
+ALERT                       Domains among the last eight ACTs, taken for every detection cycle
+                            from the fall to four cycles after it. Exact where all of them agree.
+RFM                         RFMab of each demand episode, to the charged domain. The sum over the
+                            domains is exact. Each domain is exact where every cut gives the same
+                            charged domain.
+STALL                       From three cycles plus the stop bound after the fall to the end of
+                            the episode (last RFMab plus tRFM plus the settle time, or ALERT_n
+                            high plus the settle time in periodic mode), within 32 cycles
+==========================  ======================================================================
+
+8.2 Attribution
+---------------
+
+The model holds two rules for the charged domain. By default it uses the rule of section 4.1 of
+"Refresh, RFM and ALERT Back-Off", the largest (domain, bank) activation count since the last
+RFMab of the bank's rank, with the two cycles before the episode start left out. The plusarg
+``+ATTR_HEAVY`` and the tests ``maint_attr_warmup`` and ``maint_attr_budget`` select the
+heavy-hitter rule of section 8.2 of the Hazelton-DMC architecture.
+
+The heavy-hitter tracker keeps two entries of row, count and owner per bank. An ACT that hits an
+entry raises its count and makes its domain the owner. A miss takes a free entry (count zero) with
+a count of one, and with both entries in use lowers both counts by one. An RFMab clears the higher
+entry of every bank of its rank (entry 0 on a tie) and the rank's running maximum. The running
+maximum of a rank takes the count and owner of every increment that reaches or passes it. The
+domain charged is the owner of the larger maximum of the two ranks, the one raised last on a tie,
+and none while both are zero. The decrement on a miss and the three tie rules are the model's
+choices, because the specification does not state them yet.
+
+Two tests check the charge at the end of the run, when no event is in flight. In
+``maint_attr_warmup`` three domains read at random over 32 rows each for 20 refresh intervals with
+no ALERT, and domain 0 then hammers one row while they go on reading. In ``maint_attr_budget``
+domain 0 hammers one row at a budget of 4 activations per bank and interval against light random
+reads. Both expect the model to charge every episode to domain 0, the RFM counter of domain 0 to
+equal the number of RFMab on the bus, its ALERT counter to equal the number of episodes, and the
+RFM and STALL counters of the other domains to be zero.
+
+8.3 Not checked
+---------------
+
+The following are not checked exactly until the interface specification states the cycle at which
+each event reaches its counter: the six-cycle lag of 8.1, the detection cycle at which the ALERT
+window and the charged domain are taken, the cycle at which a follow-on episode starts, and the
+last stall cycle of an episode.

@@ -48,18 +48,23 @@ package tb_ref_pkg;
     bit                  stream;
   endclass
 
-  // Counter prediction as a range. Bus events reach a counter up to
-  // COUNT_LAG cycles later, so events that close to a read or a clear may or
-  // may not be in the value.
+  // Counter prediction. A bus event in cycle c is in a read whose setup
+  // phase is in cycle s when c + lag <= s, and is dropped by a clear whose
+  // access phase is in cycle a when c + lag <= a. While the lag of a counter
+  // is not stated (-1), events within COUNT_LAG cycles of a read or a clear
+  // may or may not be in the value, and the prediction is a range.
   localparam int COUNT_LAG = 6;
+  localparam int LAG_UNSTATED = -1;
 
   class tb_count;
     longint unsigned total;
     longint unsigned unsure;
     longint signed   ev_cycle [$];
     longint unsigned ev_amount[$];
+    int              lag;
 
-    function new();
+    function new(int lag = LAG_UNSTATED);
+      this.lag = lag;
       clear_all();
     endfunction
 
@@ -74,7 +79,7 @@ package tb_ref_pkg;
       total += amount;
       ev_cycle.push_back(now);
       ev_amount.push_back(amount);
-      while (ev_cycle.size() != 0 && ev_cycle[0] < now - 4 * COUNT_LAG) begin
+      while (ev_cycle.size() != 0 && ev_cycle[0] < now - 4 * ((lag > COUNT_LAG) ? lag : COUNT_LAG)) begin
         void'(ev_cycle.pop_front());
         void'(ev_amount.pop_front());
       end
@@ -82,6 +87,22 @@ package tb_ref_pkg;
 
     // Clear by a register write whose access phase is in cycle now
     function void clear(longint signed now);
+      if (lag >= 0) begin
+        longint signed   kept_cycle [$];
+        longint unsigned kept_amount[$];
+        total = 0;
+        foreach (ev_cycle[i]) begin
+          if (ev_cycle[i] + lag > now) begin
+            total += ev_amount[i];
+            kept_cycle.push_back(ev_cycle[i]);
+            kept_amount.push_back(ev_amount[i]);
+          end
+        end
+        ev_cycle  = kept_cycle;
+        ev_amount = kept_amount;
+        unsure    = 0;
+        return;
+      end
       unsure = 0;
       foreach (ev_cycle[i]) if (ev_cycle[i] > now - COUNT_LAG) unsure += ev_amount[i];
       total = 0;
@@ -94,6 +115,12 @@ package tb_ref_pkg;
                         output longint unsigned high);
       longint unsigned recent;
       recent = 0;
+      if (lag >= 0) begin
+        foreach (ev_cycle[i]) if (ev_cycle[i] + lag > at) recent += ev_amount[i];
+        low  = total - recent;
+        high = low;
+        return;
+      end
       foreach (ev_cycle[i]) if (ev_cycle[i] > at - COUNT_LAG) recent += ev_amount[i];
       low  = (total > recent) ? total - recent : 0;
       high = total + unsure;
@@ -124,8 +151,101 @@ package tb_ref_pkg;
     longint signed   last_rfm;
     longint signed   alert_high;
     bit              attributed;
+    logic [15:0]     heavy_maybe;
+    int              heavy_sure;
+    logic [15:0]     count_maybe;
+    int              count_sure;
     tb_episode       previous;
     string           detail;
+  endclass
+
+  // ===========================================================================
+  // Heavy-hitter attribution tracker
+  // ===========================================================================
+  // Two entries of row, count and owner per bank, Misra-Gries on every ACT.
+  // A miss with both entries in use lowers both counts by one, and an entry
+  // at zero is free. The rank's running maximum follows every increment and
+  // is cleared, with the top entry of each bank, by the rank's RFMab.
+  localparam int HH_ENTRIES = 2;
+
+  class tb_heavy_hitter;
+    int unsigned   row      [NUM_BANKS] [HH_ENTRIES];
+    int unsigned   count    [NUM_BANKS] [HH_ENTRIES];
+    int            owner    [NUM_BANKS] [HH_ENTRIES];
+    int unsigned   max_count[NUM_RANKS];
+    int            max_owner[NUM_RANKS];
+    longint signed max_cycle[NUM_RANKS];
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        for (int e = 0; e < HH_ENTRIES; e++) begin
+          row[b][e]   = 0;
+          count[b][e] = 0;
+          owner[b][e] = -1;
+        end
+      end
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        max_count[r] = 0;
+        max_owner[r] = -1;
+        max_cycle[r] = -1;
+      end
+    endfunction
+
+    function void act(int bank, int unsigned act_row, int domain, longint signed now);
+      int hit;
+      int free;
+      hit  = -1;
+      free = -1;
+      for (int e = 0; e < HH_ENTRIES; e++) begin
+        if (count[bank][e] != 0 && row[bank][e] == act_row) hit = e;
+        if (count[bank][e] == 0 && free < 0) free = e;
+      end
+      if (hit < 0 && free >= 0) begin
+        hit             = free;
+        row[bank][hit]  = act_row;
+        count[bank][hit] = 0;
+      end
+      if (hit < 0) begin
+        for (int e = 0; e < HH_ENTRIES; e++) count[bank][e]--;
+        return;
+      end
+      count[bank][hit]++;
+      owner[bank][hit] = domain;
+      raise(bank / BANKS_PER_RANK, count[bank][hit], domain, now);
+    endfunction
+
+    // A tie goes to the newer increment
+    local function void raise(int rank, int unsigned value, int domain, longint signed now);
+      if (value < max_count[rank]) return;
+      max_count[rank] = value;
+      max_owner[rank] = domain;
+      max_cycle[rank] = now;
+    endfunction
+
+    // The top entry is the higher count, entry 0 on a tie
+    function void rfm(int rank);
+      for (int b = rank * BANKS_PER_RANK; b < (rank + 1) * BANKS_PER_RANK; b++) begin
+        int top;
+        top = (count[b][1] > count[b][0]) ? 1 : 0;
+        count[b][top] = 0;
+        owner[b][top] = -1;
+      end
+      max_count[rank] = 0;
+      max_owner[rank] = -1;
+      max_cycle[rank] = -1;
+    endfunction
+
+    // Larger of the two running maxima, the newer on a tie; -1 with none
+    function int charged();
+      int pick;
+      pick = (max_count[1] > max_count[0] ||
+              (max_count[1] == max_count[0] && max_cycle[1] > max_cycle[0])) ? 1 : 0;
+      return (max_count[pick] == 0) ? -1 : max_owner[pick];
+    endfunction
   endclass
 
   // ===========================================================================
@@ -205,6 +325,11 @@ package tb_ref_pkg;
     longint signed   rank_rfm_cycle[NUM_RANKS];
     bit              alert_prev;
 
+    // Heavy-hitter charge, and its value at the end of each recent cycle
+    tb_heavy_hitter  heavy;
+    int              heavy_at      [longint signed];
+    bit              heavy_rule;
+
     function new();
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         domain_enabled[d] = 1;
@@ -245,6 +370,8 @@ package tb_ref_pkg;
       budget_hits = 0;
       episode_cur = null;
       alert_prev = 1;
+      heavy = new();
+      heavy_rule = $test$plusargs("ATTR_HEAVY");
       clear_controller_state();
     endfunction
 
@@ -273,6 +400,8 @@ package tb_ref_pkg;
       interval_index = -1;
       grid_start = -1;
       alert_prev = 1;
+      if (heavy != null) heavy.clear();
+      heavy_at.delete();
     endfunction
 
     function void error(string text);
@@ -561,6 +690,7 @@ package tb_ref_pkg;
             cnt_act[domain].add(now);
             check_act(domain, bank, row);
             count_budget(domain, bank);
+            heavy.act(bank, row, domain, now);
             act_hist_cycle.push_back(now);
             act_hist_dom.push_back(domain);
             act_hist_bank.push_back(bank);
@@ -698,6 +828,8 @@ package tb_ref_pkg;
     // The window is taken once the ACTs up to a few cycles after the fall,
     // which still count, are on the bus.
     function void on_alert(bit alert_n);
+      heavy_at[now - 1] = heavy.charged();
+      if (heavy_at.exists(now - 24)) heavy_at.delete(now - 24);
       if (episode_cur != null && alert_n && episode_cur.alert_high < 0) episode_cur.alert_high = now;
       if (episode_cur != null && !episode_cur.attributed && now > episode_cur.fall + 4) begin
         attribute(episode_cur);
@@ -738,10 +870,13 @@ package tb_ref_pkg;
     // Window and charged domain for every detection cycle the ports allow
     local function void attribute(tb_episode e);
       int best_sure;
+      int heavy_sure;
       e.window_sure   = '1;
       e.window_maybe  = '0;
       e.charged_maybe = '0;
+      e.heavy_maybe   = '0;
       best_sure       = -2;
+      heavy_sure      = -2;
       e.attributed    = 1;
       for (longint signed cut = e.fall; cut <= e.fall + 4; cut++) begin
         logic [15:0] window;
@@ -758,8 +893,19 @@ package tb_ref_pkg;
         if (charged >= 0) e.charged_maybe[charged] = 1'b1;
         if (best_sure == -2) best_sure = charged;
         else if (best_sure != charged) best_sure = -1;
+        charged = heavy_at.exists(cut - 2) ? heavy_at[cut - 2] : -1;
+        if (charged >= 0) e.heavy_maybe[charged] = 1'b1;
+        if (heavy_sure == -2) heavy_sure = charged;
+        else if (heavy_sure != charged) heavy_sure = -1;
       end
       e.charged_sure = best_sure;
+      e.heavy_sure   = heavy_sure;
+      e.count_maybe  = e.charged_maybe;
+      e.count_sure   = best_sure;
+      if (heavy_rule) begin
+        e.charged_maybe = e.heavy_maybe;
+        e.charged_sure  = e.heavy_sure;
+      end
       // A fall during an episode is served by a follow-on episode, which keeps
       // the charged domain of the one it follows
       if (e.previous != null) begin
@@ -804,19 +950,37 @@ package tb_ref_pkg;
       return best;
     endfunction
 
+    // Episodes whose charged domain and window the ports fix to one value
+    function void episode_precision(output int unsigned total, output int unsigned charge_sure,
+                                    output int unsigned window_exact);
+      total = 0;
+      charge_sure = 0;
+      window_exact = 0;
+      foreach (episodes[i]) begin
+        tb_episode e;
+        e = episodes[i];
+        if (!e.attributed) continue;
+        total++;
+        if (e.charged_sure >= 0 && e.previous == null) charge_sure++;
+        if (e.window_sure == e.window_maybe) window_exact++;
+      end
+    endfunction
+
     function void dump_episodes();
       foreach (episodes[i]) begin
         tb_episode e;
         e = episodes[i];
-        $display("[model] episode %0d: ALERT_n fell %0d, isolated %0d, window %b..%b, charged %0d (%b), %0d RFMs, last %0d",
+        $display("[model] episode %0d: ALERT_n fell %0d, isolated %0d, window %b..%b, charged %0d (%b), by bank counts %0d (%b), by heavy hitter %0d (%b), %0d RFMs, last %0d",
                  i, e.fall, e.isolated, e.window_sure, e.window_maybe, e.charged_sure,
-                 e.charged_maybe, e.rfms, e.last_rfm);
+                 e.charged_maybe, e.count_sure, e.count_maybe, e.heavy_sure, e.heavy_maybe,
+                 e.rfms, e.last_rfm);
         $display("[model]   %s", e.detail);
       end
     endfunction
 
     local function void on_rfm(logic [RANK_W-1:0] rank);
       rank_rfm_cycle[rank] = now;
+      heavy.rfm(rank);
       if (periodic) begin
         cnt_prd_rfm.add(now);
         return;
@@ -876,9 +1040,16 @@ package tb_ref_pkg;
           if (e.fall > cleared_at[d][3] && e.charged_sure == d && e.isolated) rfm[d].low += e.rfms;
           if (e.fall > cleared_at[d][3] - COUNT_LAG && e.charged_maybe[d]) rfm[d].high += e.rfms;
         end
-        if (e.periodic || e.last_rfm < 0) continue;
-        stall_cycles = e.last_rfm + rfm_cycles + abo_settle - (e.fall + 3 + stop_bound);
-        if (e.alert_high > e.last_rfm + rfm_cycles) stall_cycles += e.alert_high - (e.last_rfm + rfm_cycles);
+        // A periodic-mode episode stops ACTs as a demand one does and ends once
+        // ALERT_n has been high for the settle time, and its stall cycles are
+        // charged like those of a demand episode.
+        if (e.periodic) begin
+          stall_cycles = e.alert_high + abo_settle - (e.fall + stop_bound);
+        end else begin
+          if (e.last_rfm < 0) continue;
+          stall_cycles = e.last_rfm + rfm_cycles + abo_settle - (e.fall + 3 + stop_bound);
+          if (e.alert_high > e.last_rfm + rfm_cycles) stall_cycles += e.alert_high - (e.last_rfm + rfm_cycles);
+        end
         if (stall_cycles < 0) stall_cycles = 0;
         stall_total.low += (stall_cycles > STALL_SLACK && e.isolated) ? stall_cycles - STALL_SLACK : 0;
         stall_total.high += stall_cycles + STALL_SLACK;

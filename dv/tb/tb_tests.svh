@@ -505,10 +505,20 @@ task automatic check_counters_body();
     check_range("RFM summed over domains", rfm_sum, low, high);
   end
   check_range("STALL summed over domains", stall_sum, stall_total.low, stall_total.high);
-  if (test_errors != 0 && model.episodes.size() != 0) model.dump_episodes();
+  if ((test_errors != 0 || $test$plusargs("EPISODES")) && model.episodes.size() != 0) begin
+    model.dump_episodes();
+  end
   $display("counters: %0d episodes (%0d..%0d), RFM sum %0d, STALL sum %0d (%0d..%0d)",
            model.episodes.size(), episodes.low, episodes.high, rfm_sum, stall_sum,
            stall_total.low, stall_total.high);
+  begin
+    int unsigned total;
+    int unsigned charge_sure;
+    int unsigned window_exact;
+    model.episode_precision(total, charge_sure, window_exact);
+    $display("counters: charged domain fixed in %0d of %0d episodes, ALERT window in %0d",
+             charge_sure, total, window_exact);
+  end
 endtask
 
 // =============================================================================

@@ -839,8 +839,6 @@ class maint_tests;
 
     offsets = '{0, 1, 0, 2, 3, 5, 10, 30, 44, 60, 90, 102, 0, 4};
     maint_knobs();
-    // Domain attribution of these ALERTs is judged by the counter tests
-    counter_check = 1'b0;
     power_on();
     maint_setup();
     fabric.set_backpressure(10, 90);
@@ -878,8 +876,6 @@ class maint_tests;
 
     offsets = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 10, 12, 0, 1, 2};
     maint_knobs();
-    // Domain attribution of these ALERTs is judged by the counter tests
-    counter_check   = 1'b0;
     maint_same_bank = 1;
     power_on();
     maint_setup();
@@ -923,8 +919,6 @@ class maint_tests;
     after_rfm = '{0, 1, 0, -1, -1, -1, -1, 1, 2};
     delay     = '{0, 0, 50, 0, 60, 120, 128, 5, 3};
     maint_knobs();
-    // Domain attribution of these ALERTs is judged by the counter tests
-    counter_check = 1'b0;
     if (maint_rfms < 2) maint_rfms = 2;
     power_on();
     maint_setup();
@@ -983,8 +977,6 @@ class maint_tests;
 
     offsets = '{0, 1, 2, 3, 4, 6, 0, 1, 2, 3, 5, 8};
     maint_knobs();
-    // Domain attribution of these ALERTs is judged by the counter tests
-    counter_check = 1'b0;
     maint_refresh = 0;
     if ($test$plusargs("MAINT_REFRESH")) maint_refresh = 1;
     for (int d = 0; d < 4; d++) cfg_wr_cap[d] = 6'd12;
@@ -1025,8 +1017,6 @@ class maint_tests;
   // ---------------------------------------------------------------------------
   task t_maint_reset_alert();
     maint_knobs();
-    // Domain attribution of these ALERTs is judged by the counter tests
-    counter_check = 1'b0;
     power_on();
     maint_setup();
 
@@ -1178,8 +1168,6 @@ class maint_tests;
 
     watchdog_limit = 200000;
     maint_knobs();
-    // Domain attribution of these ALERTs is judged by the counter tests
-    counter_check = 1'b0;
     power_on();
     maint_setup();
     rows.push_back(make_addr(0, 2, 1, 4242, 0));
@@ -1444,8 +1432,6 @@ class maint_tests;
 
     watchdog_limit = 250000;
     maint_knobs();
-    // Domain attribution of these ALERTs is judged by the counter tests
-    counter_check = 1'b0;
     rank = '{0, 0, 0, 1, 1};
     bg = '{2, 2, 2, 5, 5};
     ba = '{1, 1, 1, 3, 3};
@@ -1605,6 +1591,172 @@ class maint_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Attribution to a hammering domain
+  // ---------------------------------------------------------------------------
+  // Victims 1 to 3 read at random over 32 rows each. The queue of each is
+  // topped up so that it keeps reading until the attacker is done.
+  function tb_traffic maint_victim_traffic(int domain, int max_gap);
+    tb_traffic t;
+    t = domain_traffic(domain);
+    t.rows      = 32;
+    t.write_pct = 0;
+    t.long_pct  = 0;
+    t.max_gap   = max_gap;
+    return t;
+  endfunction
+
+  task maint_victims_until(longint signed stop, bit attacker_busy, int max_gap);
+    while ((stop < 0 || cycle < stop) &&
+           (!attacker_busy || !fabric.master[0].idle() || fabric.master[0].rd_outstanding != 0)) begin
+      for (int d = 1; d < 4; d++) begin
+        if (fabric.master[d].rd_q.size() < 8) begin
+          fabric.master[d].gen_random(16, maint_victim_traffic(d, max_gap));
+        end
+      end
+      maint_clocks(64);
+    end
+  endtask
+
+  // Every episode is charged to the attacker: the heavy-hitter prediction of
+  // the model, then the RFM, STALL and ALERT counters, which are exact once
+  // the traffic has stopped and the last episode has ended.
+  task maint_check_charge(int attacker, string name);
+    longint unsigned value;
+    longint unsigned episodes;
+    int unsigned     predicted;
+
+    test_phase = "attribution";
+    predicted = 0;
+    foreach (model.episodes[i]) begin
+      tb_episode e;
+      e = model.episodes[i];
+      if (e.previous != null) continue;
+      predicted++;
+      check(e.heavy_sure == attacker, $sformatf(
+            "episode of cycle %0d: expected the heavy-hitter charge on domain %0d, model gives %0d (%b)",
+            e.fall,
+            attacker,
+            e.heavy_sure,
+            e.heavy_maybe
+            ));
+    end
+    maint_read64(MAINT_CNT_EPISODE, episodes);
+    $display("%s: %0d falls of ALERT_n, EPISODE counter %0d, %0d RFMab, %0d episodes predicted",
+             name, u_dram.alert_count(), episodes, u_dram.rfm_count(), predicted);
+    check(u_dram.alert_count() >= 2, $sformatf(
+          "expected at least 2 ALERTs, seen %0d", u_dram.alert_count()));
+    check(episodes == longint'(u_dram.alert_count()), $sformatf(
+          "EPISODE counter: expected %0d, seen %0d", u_dram.alert_count(), episodes));
+    for (int d = 0; d < 4; d++) begin
+      longint unsigned rfm;
+      longint unsigned stall;
+      longint unsigned alert;
+      maint_read64(cnt_reg(d, CNT_RFM), rfm);
+      maint_read64(cnt_reg(d, CNT_STALL), stall);
+      maint_read64(cnt_reg(d, CNT_ALERT), alert);
+      $display("%s: domain %0d ALERT %0d RFM %0d STALL %0d", name, d, alert, rfm, stall);
+      if (d == attacker) begin
+        check(rfm == longint'(u_dram.rfm_count()), $sformatf(
+              "RFM[%0d]: expected every RFMab (%0d), seen %0d", d, u_dram.rfm_count(), rfm));
+        check(stall != 0, $sformatf("STALL[%0d]: expected the stall cycles, seen 0", d));
+        check(alert == episodes, $sformatf(
+              "ALERT[%0d]: expected one per episode (%0d), seen %0d", d, episodes, alert));
+      end else begin
+        check(rfm == 0, $sformatf("RFM[%0d]: expected 0, seen %0d", d, rfm));
+        check(stall == 0, $sformatf("STALL[%0d]: expected 0, seen %0d", d, stall));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // maint_attr_warmup: hammer after 20 intervals of random reads
+  // ---------------------------------------------------------------------------
+  task t_maint_attr_warmup();
+    addr_t         rows[$];
+    longint signed hammer_start;
+
+    maint_knobs();
+    watchdog_limit = 200000;
+    model.heavy_rule = 1;
+    power_on();
+    maint_setup();
+
+    test_phase = "warm-up";
+    hammer_start = enable_cycle + 20 * longint'(cfg_timing.t_refi);
+    maint_victims_until(hammer_start, 0, 4);
+    check(u_dram.alert_count() == 0, $sformatf(
+          "expected no ALERT in the warm-up, seen %0d", u_dram.alert_count()));
+    $display("maint_attr_warmup: %0d ACTs from the victims in the warm-up, peak row count %0d",
+             u_dram.act_total(), u_dram.max_row_count());
+
+    test_phase = "hammer";
+    rows.push_back(make_addr(0, 2, 1, 900, 0));
+    fabric.master[0].rd_limit = 1;
+    fabric.master[0].gen_hammer(rows, 400, 0);
+    maint_victims_until(-1, 1, 4);
+    maint_quiet();
+    maint_clocks(400);
+    maint_check_alerts(0, cycle);
+    maint_check_charge(0, "maint_attr_warmup");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // maint_attr_budget: hammer by a domain held to 4 ACTs per bank and interval
+  // ---------------------------------------------------------------------------
+  task t_maint_attr_budget();
+    addr_t rows[$];
+
+    maint_knobs();
+    watchdog_limit = 200000;
+    model.heavy_rule = 1;
+    cfg_budget[0] = 8'd4;
+    power_on();
+    maint_setup();
+
+    test_phase = "hammer";
+    rows.push_back(make_addr(1, 5, 2, 1234, 0));
+    fabric.master[0].rd_limit = 1;
+    fabric.master[0].gen_hammer(rows, 136, 0);
+    maint_victims_until(-1, 1, 160);
+    maint_quiet();
+    maint_clocks(400);
+    maint_check_alerts(0, cycle);
+    maint_check_charge(0, "maint_attr_budget");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // maint_sb_rfm4: same-bank refresh with four RFMs per episode
+  // ---------------------------------------------------------------------------
+  // Repeated hammer episodes over 30 intervals, refresh debt on the grid
+  task t_maint_sb_rfm4();
+    addr_t         rows[$];
+    longint signed stop;
+
+    maint_knobs();
+    watchdog_limit = 200000;
+    maint_same_bank = 1;
+    maint_rfms = 4;
+    power_on();
+    maint_setup();
+
+    test_phase = "hammer";
+    stop = enable_cycle + 30 * longint'(cfg_timing.t_refi);
+    rows.push_back(make_addr(0, 1, 3, 2222, 0));
+    fabric.master[0].rd_limit = 1;
+    fabric.master[0].gen_hammer(rows, 4000, 0);
+    maint_victims_until(stop, 0, 4);
+    fabric.master[0].flush();
+    for (int d = 1; d < 4; d++) fabric.master[d].flush();
+    maint_quiet();
+    maint_clocks(400);
+    maint_check_alerts(0, cycle);
+    maint_check_refresh(maint_releases[$], cycle, 1);
+    maint_alert_summary("maint_sb_rfm4");
+    check(u_dram.alert_count() >= 12, $sformatf(
+          "expected at least 12 ALERTs, seen %0d", u_dram.alert_count()));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   task run(string name, output bit handled);
@@ -1620,6 +1772,9 @@ class maint_tests;
       "maint_determinism":      t_maint_determinism();
       "maint_periodic_alert":   t_maint_periodic_alert();
       "maint_refresh_policy":   t_maint_refresh_policy();
+      "maint_attr_warmup":      t_maint_attr_warmup();
+      "maint_attr_budget":      t_maint_attr_budget();
+      "maint_sb_rfm4":          t_maint_sb_rfm4();
       default:                  handled = 1'b0;
     endcase
   endtask
