@@ -155,13 +155,28 @@ Port                       Dir    Width  Description
 ``i_alert_n``              in     1      DDR5 ALERT_n of both ranks, asynchronous, active low
 ``o_rd_domain_full``       out    16     The domain has two or fewer free AR slots
 ``o_wr_domain_full``       out    16     The domain's free write allowance is below
-                                         ``WR_FULL_MARGIN``, or one of its (domain, bank)
-                                         pairs is at its activation budget
+                                         ``WR_FULL_MARGIN``, one of its (domain, bank) pairs is
+                                         at its activation budget, or fewer than three of the
+                                         eight AW slots (3.4) are free. Periodic quotas and
+                                         phases do not set it.
 =========================  =====  =====  ======================================================
 
-Both status vectors are registered. An upstream regulator that withholds the requests of a domain
-whose bit is set never finds AWREADY or ARREADY held by that domain. A request presented in the
-cycle after a bit was set is still taken.
+Both status vectors are registered and show the state left by the transfers up to the previous
+cycle. An upstream regulator that withholds the requests of a domain whose bit is set never finds
+ARREADY or AWREADY held by that domain. The promise allows for a regulator that decides one cycle
+ahead: a request presented in cycle ``c`` is taken in cycle ``c`` when its domain's bit was clear in
+cycle ``c - 2``, so a request presented in the cycle after its bit was set is still taken.
+
+Three AW cases are outside the promise, because the status cannot show them:
+
+* an AW whose beats, added to those of the domain's AWs accepted in cycles ``c - 2`` and
+  ``c - 1``, exceed ``WR_FULL_MARGIN``,
+* an AW that finds fewer free write queue entries than its beats, because the entries are shared
+  by all domains and other domains hold them (3.4),
+* a good AW presented while a burst longer than the write cap streams (3.4).
+
+A regulator that keeps the write caps of the enabled domains within the 32 write queue entries and
+sends bursts of at most ``WR_FULL_MARGIN`` beats meets only the third case.
 
 3 AXI4 behaviour
 ================
@@ -228,10 +243,16 @@ An AW is accepted only when its whole burst can be reserved, which is when both 
 write allowance (``WR_CAP`` minus its queued and reserved write entries) and the write queue's free
 entries cover the burst. WREADY then waits only for the AW. A burst longer than the domain's write
 cap, or longer than the 32 entries of the write queue, is accepted only when the domain has no
-queued or reserved writes and none of its (domain, bank) pairs is at budget. It streams through the
-write queue, WREADY following the free entries, and is exempt from activation throttling until its
-last W beat is accepted. While it streams no other AW is accepted unless it is an error burst,
-because a burst reserved behind the stream could otherwise take every entry that the stream needs.
+queued or reserved writes and none of its (domain, bank) pairs is at budget (a pair at its periodic
+quota does not count, see 6.7). It streams through the
+write queue, WREADY following the free entries, and its entries are exempt from the activation
+budget until its last W beat is accepted. The exemption does not cover the periodic quota and the
+rotation phase (3.5), which bound the activations per bank between scheduled RFMs. While it streams
+no other AW is accepted unless it is an error burst, because a burst reserved behind the stream
+could otherwise take every entry that the stream needs.
+
+An accepted AW holds one of eight AW slots until its B handshake, and an AW that finds all eight in
+use waits.
 
 A read beat leaves its read queue entry once its data has left the read data buffer for the R
 output stage, which holds up to four beats.
@@ -260,6 +281,40 @@ Two reads to one block                                     Performed in queue or
 A write is performed with its byte strobes, so bytes that it masks keep their earlier value. The
 architecture allows two reads of one block to pass each other, but this design keeps them in queue
 order, which the table above states.
+
+Throttled requests and their dependants
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A queued request that needs an ACT is held (throttled) while its own (domain, bank) pair is at its
+activation budget, while the pair is at its periodic quota, or while its domain is outside its
+rotation phase in the request's rank. Each cause is cleared on its own, so a quota clear at a
+scheduled RFM leaves a budget throttle in force until the refresh-interval boundary. A request
+whose row is open in its bank needs no ACT and is never held. A held request never becomes
+starving.
+
+A held request with a dependant activates on the dependant's pair instead, so that another
+domain's request ordered behind it by same-block order does not wait for the held domain. The
+rule is exact:
+
+* The dependant of a request is the first later request to the same 64-byte block from another
+  domain, counted in queue order (a write ahead of a read that enters in the same cycle), that
+  enters while the request's column command has not issued. Error reads are never dependants.
+  Every such request is ordered behind the request, directly or through requests between them.
+* The dependant is fixed when it enters. Later requests to the block are not considered, even
+  when the dependant's own pair is held.
+* While the request is held and the dependant's pair is held by none of the three causes, the
+  request is not held. Its PRE and ACT carry the dependant's domain in the trace field, and the ACT
+  counts against the dependant's (domain, bank) pair and in the dependant's ``ACT`` counter. The
+  dependant's exemption as part of a long write burst does not count.
+* While the dependant's pair is held as well, the request stays held until either pair is
+  released.
+* The arrangement ends when the request's column command issues. The dependant's same-block
+  link is satisfied by the column command of the request it names, as for every link.
+
+A request that is not held always activates on its own pair, so domains gain no ACTs beyond their
+own budgets by sharing blocks. A request's starvation threshold also never expires later than that
+of any later request to its block, so that the dependant's starvation bound covers the service of
+the requests ahead of it.
 
 4 Command interface
 ===================
@@ -388,7 +443,7 @@ Offset   Name          Type    Reset       Fields
 0x004    APPLY         W1S     0x0         [0] APPLY, reads 1 until the apply point
 0x008    MODE          SH      0x0         [0] PERIODIC
 0x00C    STATUS        mixed   0x0         [0] ALERT_PERIODIC (W1C), [1] PRD_LATE (W1C),
-                                           [2] RD_UNEXPECTED (W1C), [3] QUOTA_OVER (W1C),
+                                           [2] RD_UNEXPECTED (W1C), [3] QUOTA_OVER (W1C, 6.7),
                                            [8] EPISODE (RO),
                                            [9] WRITE_MODE (RO), [10] PERIODIC_LIVE (RO),
                                            [11] APPLY_PENDING (RO)
@@ -402,7 +457,8 @@ Offset   Name          Type    Reset       Fields
 0x020    PRD_PERIOD    CFG     0x2AA       [15:0] periodic RFM period in cycles (682)
 0x024    PRD_CFG       CFG     0x0520      [7:0] QUIET (32), [15:8] ACT_CAP (5)
 0x028    PRD_ROT       SH      0x4         [3:0] ROT_LEN, periodic rotation length in RFM
-                                           periods, 1 to 8 (0 is stored as 1, above 8 as 8)
+                                           periods, 1 to 8 (0 is stored as 1, above 8 as 8),
+                                           see 6.7
 0x03C    ID            RO      0x485A0100  Block identifier and version
 =======  ============  ======  ==========  ===============================================
 
@@ -472,18 +528,21 @@ Offset   Name          Type    Reset       Fields
 +0x0C    DOM_STARVE    SH      0x400       [15:0] starvation threshold in cycles
 +0x10    DOM_PRD       SH      see text    [7:0] QUOTA (1), periodic ACTs per bank per RFM
                                            period, 0 is stored as 1, [18:16] PHASE
-                                           (d modulo 4)
+                                           (d modulo 4), see 6.7
 =======  ============  ======  ==========  ===============================================
+
+The reset value of DOM_PRD is 0x1 + 0x10000 x (d modulo 4), so domains 0, 4, 8 and 12 share
+phase 0 with a quota of 1, and so on.
 
 6.5 Counters
 ------------
 
 Counters are 64 bits wide. Each has a low word at its offset and a high word four bytes above.
 A read of the low word returns it and copies the high word into a snapshot, which a read of the
-high word returns. A write to either word clears the counter, and an event in the cycle of the
-clear is not counted. A read of a high word returns the snapshot only when the last low-word read
-was of the same counter and the counter has not been cleared since, and returns the live high word
-otherwise. Domain ``d`` has its counters at 0x400 + 0x40 x d, and the global counters are at 0x800.
+high word returns. A write to either word clears the counter. A read of a high word returns the
+snapshot only when the last low-word read was of the same counter and the counter has not been
+cleared since, and returns the live high word otherwise. Domain ``d`` has its counters at
+0x400 + 0x40 x d, and the global counters are at 0x800. The following table lists the counters.
 
 =======  ============  =================================================================
 Offset   Name          Counts
@@ -491,12 +550,39 @@ Offset   Name          Counts
 +0x00    ACT           ACT commands charged to the domain
 +0x08    ALERT         ABO episodes whose attribution window held the domain
 +0x10    STALL         Episode stall cycles charged to the domain
-+0x18    RFM           Episode RFMab commands charged to the domain
++0x18    RFM           RFMab commands inside demand episodes charged to the domain
 +0x20    BYTES         Bytes served, 64 per column command
-0x800    PRD_RFM       Periodic RFMab commands (global)
+0x800    PRD_RFM       RFMab commands outside demand episodes (global)
 0x808    REF           REFab and REFsb commands (global)
-0x810    EPISODE       ABO episodes (global)
+0x810    EPISODE       ABO episodes, follow-on episodes and periodic holds included (global)
 =======  ============  =================================================================
+
+Every event is counted in one exact cycle. Cycles are numbered as on the ports: a command is in
+cycle t when ``o_cmd0_valid`` or ``o_cmd1_valid`` shows it, and an episode starts in cycle s, which
+is f + 3 for an ALERT_n first sampled low in cycle f while no episode is active. The episode
+timeline, the window of ALERT and the charged domain of STALL and RFM are specified in Refresh,
+RFM and ALERT Back-Off, sections 3.3, 4.1, 4.2 and 6.4. The following table gives the cycle in
+which each event is counted.
+
+=========  ====================================================  =================
+Counter    Event                                                 Counted in cycle
+=========  ====================================================  =================
+ACT        ACT on slot 1 with ``trace_valid`` in cycle t         t
+BYTES      RD, RDA, WR or WRA on slot 0 with ``trace_valid`` in  t
+           cycle t
+REF        REFab or REFsb on slot 1 in cycle t                   t
+RFM        RFMab on slot 1 in cycle t inside a demand episode    t + 1
+PRD_RFM    Any other RFMab on slot 1 in cycle t                  t + 1
+EPISODE    Episode start in cycle s                              s
+ALERT      Episode start in cycle s, each domain of the window   s + 1
+STALL      Each cycle y in which activations are stopped         y + 1
+=========  ====================================================  =================
+
+A read returns the counter as it is in the setup phase of the access, or in the first access
+cycle when the setup phase fell in reset. A low-word read whose setup phase is in cycle p returns
+every event counted in cycles up to p - 1, and its snapshot holds the high word of the same
+value. A clear whose access phase is in cycle a takes effect at the end of that cycle, so an event
+counted in cycle a is lost and an event counted in cycle a + 1 is kept.
 
 6.6 Apply point
 ---------------
@@ -507,6 +593,46 @@ refresh-interval boundary, which is counted every ``T_REFI`` cycles from the cyc
 next cycle. A boundary in the cycle of the APPLY write does not count, and SH writes made while an
 apply is pending are copied with it. ``APPLY`` reads as 1 until the copy. A sticky status bit whose
 event comes in the cycle of its clear stays set.
+
+6.7 Activation budgets and periodic quotas
+------------------------------------------
+
+An ACT is charged to the domain in its trace field. An ACT on the command slots in cycle t counts in
+the refresh interval, or in the RFM period of its rank, that holds cycle t + 2. Counts are kept per
+(domain, bank) pair and are exact, including ACTs in the last two cycles before a boundary, which
+count in the new interval or period.
+
+A pair whose count in the current interval reaches the domain's ``DOM_BUDGET`` (when it is not 0)
+issues no further ACT until the next interval boundary. A change of ``DOM_BUDGET`` takes effect at
+the interval boundary where the apply happens (6.6), and an ACT that counts in the new interval is
+compared with the new budget.
+
+In periodic mode each rank has its own RFM periods on the grid counted from ENABLE (e is the first
+cycle with ENABLE set, the cycle after the access phase of the CTRL write, and P is
+``PRD_PERIOD``). The periods of rank 0 start in cycles e + k x P
+(k = 1, 2, ...) and those of rank 1 in cycles e + floor(P / 2) + k x P (k = 0, 1, ...). A period
+starts three cycles before the bus cycle of the rank's scheduled RFMab, and no traffic, late
+command or mode change moves it. The period from e to the first start is period 0 of the rank, and
+each start adds one. At each start the rank takes the live ``QUOTA`` and ``PHASE`` of every domain
+and the live ``ROT_LEN`` L, and its phase number for the new period is the period number modulo L.
+A domain may activate a bank of the rank only while the phase number equals its ``PHASE``, so a
+domain whose ``PHASE`` is L or more never activates in periodic mode. A pair whose count in the
+current period reaches the domain's ``QUOTA`` issues no further ACT to that bank until the rank's
+next period starts. The quota that a domain sees therefore depends only on its own ACTs and on the
+grid.
+
+A change of ``QUOTA``, ``PHASE`` or ``ROT_LEN`` takes effect for each rank at its first period start
+after the apply. When periodic mode takes effect, quota rules start for each rank at its first
+period start after the apply point. When demand mode takes effect they end at once. The total cap
+``ACT_CAP`` per bank and period stays in force in periodic mode as the DRAM safety bound, and bank
+and bus timing still couple the domains. Pairs at their quota and domains out of phase do not set
+``o_wr_domain_full``.
+
+``STATUS.QUOTA_OVER`` is set when ``ACT_CAP`` is not 0 and, for some phase p below the live
+``ROT_LEN``, the live ``QUOTA`` values of the enabled domains whose ``PHASE`` is p sum to more
+than ``ACT_CAP``. The check runs in every cycle on the live values. The bit is set four cycles
+after the copy to the live set (6.6), or four cycles after the ``PRD_CFG`` write, that makes the
+setting exceed the cap, and it is set again in every cycle while the setting stays over the cap.
 
 7 Reset
 =======

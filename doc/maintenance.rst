@@ -9,7 +9,8 @@ Maintenance is split between two units. ``hz_refresh`` owns the refresh-interval
 grid, the refresh policy, the periodic activation cap and one maintenance
 sequencer per rank (``hz_refresh_seq``, instantiated twice). ``hz_prac``
 synchronizes ALERT_n, runs the ALERT back-off (ABO) episodes, keeps the
-attribution and the activation budgets, and generates the periodic RFM grid.
+attribution, the activation budgets and the periodic quotas, and generates the
+periodic RFM grid.
 Every maintenance command goes through slot 1 at ROW_PHASE.
 
 A sequencer serves one job at a time: the post-reset precharge, a demand RFM
@@ -21,6 +22,13 @@ flight, then precharges with PREA (PREsb for a bank set) if a bank is open, and
 issues the command when readiness allows it. After each command it waits three
 cycles, until readiness has seen the command on the bus, before it trusts
 readiness again or releases its blocks.
+
+Refresh jobs and scheduled windows assert ``o_act_block`` alone first, so that
+a row the scheduler has just opened can still take its column command before
+the rank is closed. Refresh jobs keep columns open until every such row has had
+its column (section 2.1), and scheduled windows for a fixed number of cycles
+(section 6.1). Only then are the column or bank-set blocks asserted. Demand RFM
+jobs block activations and columns together.
 
 A REFsb also gates ACTs to the other bank sets of its rank for tRREFD, which
 the bank-set block does not cover. The sequencer therefore asserts
@@ -50,9 +58,12 @@ x + 4        Readiness covers the command, blocks released if the job is done
 
 Only one maintenance command is decided per cycle. The arbiter orders requests
 by class, highest first: scheduled command of the periodic grid, demand RFM job
-(including its PREA), post-reset PREA, refresh job. Ties inside a class
-alternate between the ranks, except scheduled commands, where rank 0 wins so
-that the outcome depends on the grid alone.
+(including its PREA) and the PREA of a quiet window, post-reset PREA, refresh
+job. Ties between two requests of scheduled jobs go to rank 0, so that the
+outcome depends on the grid alone. Otherwise an RFMab wins a tie against a
+PREA, and other ties alternate between the ranks. A rank whose RFM job starts
+late, after the end of a forced refresh, then cannot delay the first RFM of the
+other rank with its PREA.
 
 1.2 Interval grid
 -----------------
@@ -75,7 +86,7 @@ one unit and every completed unit removes one. A rank starts a refresh when:
   minus the pull-in limit U.
 
 A refresh of an urgent rank drains the rank, so the debt stays at or below
-P + 1 within the conditions of section 2.1.
+P + 1 within the conditions of section 2.2.
 The limits are taken from the REF register and values above 4 are treated as
 4. When refresh is enabled, each rank owes P units and is urgent until the debt
 reaches zero, because refreshes postponed before a reset are unknown.
@@ -83,7 +94,7 @@ reaches zero, because refreshes postponed before a reset are unknown.
 The two ranks are never inside a refresh at the same time. A rank may start a
 refresh only when the other rank is in no refresh job and its tRFC1 or tRFCsb
 window, counted from the other rank's REF decision, has ended. When both ranks
-may start in the same cycle, a rank with a forced claim (section 2.1) goes
+may start in the same cycle, a rank with a forced claim (section 2.2) goes
 first, then an urgent rank, otherwise the ranks alternate.
 
 Below the postponement limit an RFM always wins over a refresh that has not
@@ -95,9 +106,41 @@ until every RFM of the episode has left tRFM on both ranks and a further
 
 In same-bank mode a REFsb job blocks and precharges only its bank set, so the
 other 24 banks of the rank keep working. Only ACTs are stopped on the rest of
-the rank, for three cycles at each REFsb (section 1).
+the rank, while the job waits for opened rows (section 2.1) and for three cycles
+at each REFsb (section 1).
 
-2.1 Forced refresh
+2.1 Opened rows
+---------------
+
+An ACT spent on a row must be able to serve its column before maintenance
+closes the row, because a domain with a small activation budget could
+otherwise spend every interval's ACT on a row that the next refresh closes. The
+refresh manager therefore keeps one bit per bank, set by a scheduler ACT on the
+issued bus and cleared by the next column command, PRE, PREsb or PREA to that
+bank. A refresh job runs as follows:
+
+#. ``o_act_block`` is asserted for the rank, and columns stay open.
+#. After ``BLOCK_COVER`` cycles every ACT granted before the block is on the
+   bus. The job then waits until no bank of the rank (REFab) or of the bank set
+   (REFsb) has its bit set.
+#. ``o_col_block`` is asserted (REFab), or the bank-set block replaces the rank
+   ACT block (REFsb), and the job continues as in section 1.
+
+Step 2 is skipped when the refresh is forced (section 2.2), and a job in step 2
+turns into the RFM job (REFab) or is abandoned (REFsb) as soon as an RFM
+request arrives, as in any other refresh job. A job in step 2 that is not forced
+is also abandoned when the other rank claims a forced refresh, so the wait never
+delays the other rank's obligation.
+
+A row opened for a write while the scheduler is in read mode may wait for its
+column until the scheduler turns to writes. The wait is bounded all the same,
+because it ends when the refresh becomes forced. A refresh that is not forced
+starts with a debt of at least P (or when the rank has no pending request, in
+which case no opened row waits), so the wait ends within 2 x tREFI - W cycles
+(section 2.2). Activations to the rank are blocked during the wait, and row
+hits on open rows continue.
+
+2.2 Forced refresh
 ------------------
 
 A rank whose debt is above P must refresh before the next interval boundary.
@@ -105,7 +148,10 @@ Such a rank claims a forced refresh when all of the following hold:
 
 * the next boundary is less than W cycles away,
 * the rank owes no RFM of a current episode,
-* the other rank holds no claim and is in no refresh job or tRFC window.
+* the other rank holds no claim and is in no refresh job or tRFC window, other
+  than a refresh job that still waits for opened rows,
+* the other rank is not ready to claim with a larger debt, or with an equal
+  debt and the alternation turn.
 
 The claim is held until the last REF of the unit has been decided. While it is
 held, RFM requests of later episodes do not abandon the refresh and their RFMs
@@ -121,10 +167,28 @@ Same-bank              2 x (rfm_count x tRFM + 4 x tRFCsb + stop_bound + 64)
 
 The window allows the second rank to wait for the first rank's unit and for
 one episode of its own. The debt therefore stays at or below P + 1 when tREFI is
-at least W, even with ALERT_n held low and back-to-back follow-on episodes. At
-the default timing set with four RFMs per episode W is 1352 cycles in all-bank
-mode. A shorter tREFI opens the window for the whole interval, and the limit is
-then kept only as long as the episodes leave the gaps that a claim needs.
+at least W, even with ALERT_n held low and back-to-back follow-on episodes.
+
+When W is longer than tREFI, the obligation of a rank at P + 1 cannot be met
+inside one interval in every case. A rank whose debt equals P (with P at least
+1) then also claims a forced refresh, under the same conditions, once the
+boundary after next is less than W cycles away, that is from cycle
+2 x tREFI - W of the interval on. The debt stays at or below P + 1 whenever
+W is at most 2 x tREFI and P is at least 1, whatever the gaps between episodes.
+With W above 2 x tREFI, or with P = 0 and W above tREFI, the design gives no
+guarantee, and the limit is kept only while the episodes leave the gaps that a
+claim needs.
+
+The following table gives W at the default timing set with a stop bound of 16.
+
+================  ==========  ==========  =============================================
+Refresh mode      RFMs        W           Guarantee (tREFI = 1365)
+================  ==========  ==========  =============================================
+All-bank          1           614         P + 1 for every P
+All-bank          4           1352        P + 1 for every P
+Same-bank         1           774         P + 1 for every P
+Same-bank         4           1512        P + 1 for P from 1 to 4, forced from 1218
+================  ==========  ==========  =============================================
 
 3 ALERT back-off
 ================
@@ -172,16 +236,27 @@ The largest stop bound for which the 63-cycle bound holds is therefore
 **B = 34**. The first RFM on the subchannel needs one cycle less. A stop bound
 of 35 was seen to give 64 cycles in simulation.
 
-The bound per rank holds in both refresh modes, with two exceptions. In
-all-bank mode a rank that is inside tRFC1 when the ALERT is detected (a REFab on
-the bus up to five cycles after ALERT_n fell) gets its RFM in the first cycle
-after that refresh ends, plus at most one arbitration cycle. A rank that holds
-a forced-refresh claim (section 2.1) when the ALERT is detected gets its first
-RFM within two cycles after the end of the last REF of its unit. In both cases
-the other rank is in no refresh and holds no claim, so the first RFM on the
-subchannel still meets 63. In same-bank mode an unforced REFsb issued before
-detection ends within tRFCsb (46 cycles), so the RFM of that rank follows
-within 52 cycles, which is inside the bound.
+The bound is stated per rank and counted from the episode start that the rank's
+sequencer sees, which is the first request pulse on ``o_rfm_req``, three cycles
+after ALERT_n fell (cycle a). A refresh job that is still waiting for opened
+rows (section 2.1) gives way to the RFM at once. The first RFMab of the rank is
+on the bus no later than the following cycle, whichever applies last:
+
+* a + 60, which is the fall of ALERT_n + 63, in every case,
+* in all-bank mode, if a REFab of the rank was on the bus at or before a + 2
+  and its tRFC1 had not ended at a: E + 1, where E is the first cycle in which
+  tRFC1 allows an RFMab after that REFab (REFab cycle + ceil(tRFC1 / 8)),
+* if the rank held a forced-refresh claim (section 2.2) at a: E + ceil(tRP / 8)
+  + 2, where E is taken after the last REF of the unit. A REFsb unit leaves the
+  other bank sets open, so a PREA and tRP may follow the last REFsb.
+
+The forced claim and the refresh in progress are exclusive between the ranks,
+so the other rank always meets a + 60 and the first RFM on the subchannel meets
+63. In same-bank mode an unforced REFsb issued before a ends within tRFCsb (46
+cycles), so the RFM of that rank follows within 52 cycles, which is inside the
+first rule. Episodes that start before the rank's post-reset PREA has completed,
+and stop bounds above 34, are exempt. Every episode start is checked, a
+follow-on included.
 
 An ALERT that is low when reset ends starts an episode at once. Its RFMs issue
 after the post-reset quiet time and the post-reset PREA, which are covered by
@@ -192,7 +267,54 @@ detection cycle of every episode that finds no episode active in demand mode,
 counts every cycle, and stops at the first RFMab on the issued bus. An immediate
 assertion and a concurrent assertion check that it never exceeds 63. Episodes
 that start within the post-reset quiet time, and stop bounds above 34, are
-exempt.
+exempt. The monitor also starts, at 1, in the cycle after a periodic hold
+becomes a demand episode (section 6.4).
+``hz_refresh`` also instantiates ``hz_refresh_alert_check`` once per rank,
+which applies the rules above to that rank's first RFMab and asserts
+``a_rank_alert_bound`` in the cycle the bound runs out. The checker is compiled
+only for simulation.
+
+3.3 Episode timeline
+--------------------
+
+The episode state is a function of ``i_alert_n``, the RFMab commands on slot 1
+and the configuration alone, so the cycles below can be predicted from the
+ports. Cycles are numbered as in section 4.1, and ``i_alert_n`` is in cycle f
+when the clock edge that ends cycle f samples it. B is ``stop_bound``, S is
+``abo_settle`` and N is tRFM in cycles (T_RFM / 8 rounded up, 123 at 980 nCK).
+The following table gives the timeline of an episode that finds no episode
+active, f being the first cycle with ``i_alert_n`` low.
+
+=============================================  ===================================
+Event                                          Cycle
+=============================================  ===================================
+Episode start s, ``o_episode_active`` set      f + 3
+First RFM request (arm), both ranks            f + 3
+Second RFM request (drain)                     f + 2 + B for B of 2 or more,
+                                               f + 4 otherwise
+``o_act_stop`` set                             f + 3 + B
+End check e                                    See below
+``o_act_stop`` and ``o_episode_active`` clear  e + 1, if ``i_alert_n`` was high
+                                               in cycle e - 2
+=============================================  ===================================
+
+The end check e is the first cycle after the drain request such that every
+RFMab that the episode requested is on slot 1 by cycle e - S - N - 1 and no
+other RFMab is on slot 1 in cycles e - S - N through e + 2. It is normally the
+episode's last RFMab plus N + S + 1. The upper end e + 2 matters only for an
+RFMab that is decided during the settle time, such as a scheduled RFM after a
+switch to periodic mode, which the engine sees two cycles before it reaches the
+bus and which restarts the settle time.
+
+If ``i_alert_n`` was low in cycle e - 2, a follow-on episode starts in
+s = e + 1. It has no stop bound, so ``o_act_stop`` stays high, and its two RFM
+requests are in e + 1 and e + 2. It then runs from its drain request as above.
+A follow-on keeps the charged domain of the episode it follows, but counts as an
+episode and charges ALERT events of its own.
+
+The stall cycles of an episode are the cycles from f + 3 + B to e in which
+``o_act_stop`` is high, e - f - 2 - B of them for an isolated episode, and a
+chain of follow-on episodes continues the count without a gap.
 
 4 Attribution and budgets
 =========================
@@ -200,50 +322,133 @@ exempt.
 4.1 Accounting events
 ---------------------
 
-The engine keeps the domains of the last eight ACTs on the issued bus (any
-rank). The following table gives the events and the domain each one charges.
+Every event below is derived from slot 1 and from the episode timeline of
+section 3.3. Cycles are numbered as on the ports: a command is in cycle t when
+``o_cmd1_valid`` shows it, and s is the cycle in which an episode starts
+(f + 3 for an episode that finds no episode active). The following table gives
+each event, the cycle in which ``hz_prac`` asserts it and the domain it
+charges.
 
-========================  ==================================  =================================
-Output                    When                                Domain
-========================  ==================================  =================================
-``o_evt_alert[d]``        Cycle after each episode start      Every domain in the eight-ACT window
-``o_evt_stall_valid``     Every cycle with ``o_act_stop``     Charged domain of the episode
-``o_evt_rfm_valid``       Each RFMab on the bus in a demand   Charged domain of the episode
-                          episode
-``o_evt_prd_rfm``         Each other RFMab on the bus         None
-``o_evt_episode``         Each episode start, follow-on       None
-                          included
-``o_evt_alert_periodic``  Episode start in periodic mode      None
-========================  ==================================  =================================
+========================  ===========================  =================================
+Output                    Cycle                        Domain
+========================  ===========================  =================================
+``o_evt_episode``         s, for every episode start   None
+                          (follow-on included)
+``o_evt_alert[d]``        s + 1, for every episode     Each domain of the window
+                          start
+``o_evt_stall_valid``     y + 1 for each cycle y with  Charged domain of the episode
+                          ``o_act_stop`` high
+``o_evt_rfm_valid``       t + 1 for an RFMab in cycle  Charged domain of the episode
+                          t inside a demand episode
+``o_evt_prd_rfm``         t + 1 for every other RFMab  None
+``o_evt_alert_periodic``  s, for a periodic hold       None
+========================  ===========================  =================================
 
-The charged domain is the domain with the largest activation count on one bank
-since the last RFMab of that bank's rank, taken when the episode starts. Counts
-of the last two cycles before the start are still in the update pipeline and do
-not take part. A tie goes to the pair that reached the count last. With no
-activation since the last RFM the newest domain of the window is charged, and a
-follow-on episode keeps the charged domain of the episode it follows. These
-counts sit in their own 128 x 64 RAM, separate from the budget counts, so that
-one domain hammering a bank is charged even while other domains activate more
-often across many banks.
+The window is the last eight ACTs on slot 1 (either rank) in cycles up to
+s - 1, which is f + 2 for an episode that finds no episode active, f being the
+cycle in which ALERT_n was first sampled low. The window therefore ends three
+cycles later than the commands that choose the charged domain (section 4.2).
+A demand episode covers the cycles from its start s to its end check e
+(section 3.3). An RFMab outside every demand episode, which includes the
+scheduled RFMs of periodic mode and those issued during a periodic hold, counts
+as periodic. Stall cycles are charged in both modes, because a periodic hold
+stops activations as a demand episode does.
 
-4.2 Activation budgets
+4.2 Charged domain
+------------------
+
+The stall cycles and the demand RFMs of an episode are charged to one domain,
+which is chosen when the episode starts from small per-bank heavy-hitter
+tables. Each of the 64 banks has two entries, numbered 0 and 1, that each hold
+a row and an 8-bit count. An entry whose count is zero is empty. Every ACT on
+slot 1 updates the table of its bank in bus order by the first of these rules
+that applies:
+
+1. A non-empty entry holds the ACT's row. Its count is raised by one, and
+   stays at 255 once there.
+2. An entry is empty. The ACT's row is written into the empty entry with the
+   lower number, with a count of one.
+3. Both entries hold other rows. Both counts are lowered by one, and an entry
+   that reaches zero is empty.
+
+The owner of an entry is the domain of the last ACT that raised it under rule 1
+or 2. Rule 3 changes no owner. An RFMab clears the top entry of each of the 32
+banks of its rank, which is entry 1 when its count is greater than that of
+entry 0, and entry 0 otherwise. The other entry keeps its row and count. Every
+RFMab does this, periodic ones included.
+
+Each rank keeps a running maximum, a count with a domain. A raise under rule 1
+or 2 whose new count is greater than or equal to the maximum of its rank
+replaces the maximum with the new count and the ACT's domain, and makes that
+rank the one raised last. Rule 3 leaves the maximum alone, and an RFMab of the
+rank sets it to zero. The maximum is therefore the highest count reached since
+the rank's last RFMab, with the domain of the latest ACT that reached it, and no
+search of the tables is ever needed.
+
+An episode that starts in cycle s charges the domain given below, from the
+tables and maxima after every ACT and RFMab on slot 1 up to cycle s - 4. For an
+episode that finds no episode active this is every command before cycle f.
+
+=====================================  =============================================
+Rank maxima                            Domain charged
+=====================================  =============================================
+One maximum greater than the other     Domain of the greater maximum
+Equal and above zero                   Domain of the maximum of the rank raised last
+Both zero                              Domain of the newest ACT of the window, or
+                                       domain 0 when no ACT has been seen since reset
+=====================================  =============================================
+
+A follow-on episode keeps the charged domain of the episode it follows, and so
+does a periodic hold that becomes a demand episode (section 6.4).
+
+The tables follow the Misra-Gries rule with two counters. Let n be the number
+of ACTs that a bank receives after an RFMab of its rank, and c the count that
+this RFMab left in the bank's other entry (zero after reset, or when that entry
+was empty). While no count of the bank saturates, every row that receives more
+than (n + c) / 3 of those ACTs is in the table with a count of at least its ACTs
+minus (n + c) / 3. With c zero this is the third of the bank's ACTs since the
+last RFMab. A row below that share can be evicted by rule 3. An attacker that
+keeps each of its rows below a third of its bank's ACTs, for example by spreading
+its ACTs over several rows of a bank that other domains also use, can drive a
+row to the ALERT threshold without being tracked, and its episode is then
+charged to the domain that holds the highest tracked count. The tables also
+restart with each RFMab while the DRAM's own row counts carry over, so a row
+that climbs slowly across many RFM periods may go unattributed in the same way.
+
+The owner of an entry is needed only by the rank maximum, so it is kept there
+and not in the tables. The tables hold 64 x 2 x (16 + 8) = 3,072 bits in flops.
+The update is pipelined over four cycles after the ACT's bus cycle t: the bank's
+entries are read and compared with the row in t + 1, the rule is applied and
+written back in t + 2, and the rank maximum takes the result in t + 3, visible
+from t + 4. An RFMab passes through the same stages. Two ACTs to
+one bank are tRC apart and an RFMab follows the last ACT of its rank by more
+than tRAS, so a read never meets a write in flight to its bank. Assertions in
+``hz_prac_hh`` check both.
+
+4.3 Activation budgets
 ----------------------
 
 Counts for the 1024 (domain, bank) pairs sit in a 128 x 64 ``hz_ram_1r1w``. A
 word holds the eight counts of one bank for the eight domains that share domain
 bit 3, so word index = {domain[3], bank} and lane = domain[2:0]. Valid bits per
 pair live in flops and are cleared at ``i_interval_start``. Each ACT is a
-read-modify-write: the word is read in the ACT's bus cycle, written back in the
-next, and the new count is available one cycle later. Two updates of one word
-are to one bank, so tRC apart, and an assertion checks that they are never in
-consecutive cycles.
+read-modify-write: the word is read in the cycle after the ACT's bus cycle and
+written back in the cycle after that. Two updates of one word are to one bank,
+so tRC apart, and an assertion checks that they are never in consecutive
+cycles.
 
-An ACT in the cycle of ``i_interval_start`` counts in the new interval. An ACT
-in the two cycles before it is dropped from both intervals. When a pair's count
-reaches its domain's budget (0 means no budget), its bit in ``o_at_budget`` is
-set and ``o_throttle_set_*`` names the pair for one cycle, three cycles after
-the ACT was on the bus. ``o_dom_at_budget[d]`` is set in the same cycle for any
-pair of domain d at budget. All are cleared at the next boundary.
+An ACT on the bus in cycle t counts in the interval that holds cycle t + 2, the
+cycle of its write. The ACTs of the last two cycles before a boundary therefore
+count in the new interval, and the count of every pair is exact in every
+interval. When a pair's count reaches its domain's budget (0 means no budget),
+its bit in ``o_at_budget`` is set and ``o_throttle_set_*`` names the pair for
+one cycle, four cycles after the ACT was on the bus. The count is compared with
+the budget in force in the cycle after the write, so an ACT that counts in a
+new interval meets the budget applied at its boundary. ``o_dom_at_budget[d]``
+is set in the same cycle for any pair of domain d at budget. Periodic quotas
+and phases never set it (section 6.3). All are cleared at the next boundary, and a pair that
+reached its budget with a write in the cycle before a boundary is not
+throttled in the new interval.
 
 The recommended budget is 16 activations per bank per interval. With it, a domain that hammers one
 row with single reads at threshold 64 and 350 ns RFM service leaves the other three domains 0.905
@@ -283,18 +488,52 @@ REFab      1        e + floor(tREFI / 8) + floor(tREFI / 2) + 4 + k x tREFI
 
 Each slot carries ``rfm_count`` RFMs. The first is on the bus at the slot cycle
 and each further one in the first cycle tRFM allows (123 cycles apart at 980
-nCK). For ``prd_quiet`` cycles before each slot the rank is blocked and
-precharged. When two scheduled commands of one rank collide, the later one
-issues in the first cycle after the earlier one's tRFM or tRFC1, which depends
-on the grid alone. When both ranks have a scheduled command in the same cycle,
-rank 0 goes first and rank 1 follows one cycle later. Postponement and pull-in
-are off, and catch-up refreshes are not issued in periodic mode.
+nCK). When two scheduled commands of one rank collide, the later one issues in
+the first cycle after the earlier one's tRFM or tRFC1, which depends on the grid
+alone. When both ranks have a scheduled command in the same cycle, rank 0 goes
+first and rank 1 follows one cycle later. Postponement and pull-in are off, and
+catch-up refreshes are not issued in periodic mode.
 
-A scheduled command that finds its rank not ready at its slot, other than after
-a collision, issues as soon as it can and pulses ``o_prd_late`` (STATUS
-PRD_LATE). The smallest quiet window that always drains a rank at the default
-timing set is 23 cycles. A window of 24 or more is required, which leaves one
-cycle for an arbitration loss.
+6.1.1 Quiet window
+^^^^^^^^^^^^^^^^^^
+
+Each slot is preceded by a quiet window of Q = ``prd_quiet`` cycles. For the
+RFM grid the window is ``o_prd_quiet`` of ``hz_prac``, which is asserted for
+the Q cycles that end the cycle before ``o_prd_slot``. The REF grid has a window
+of the same shape inside ``hz_refresh``. The sequencer counts the window from
+its first cycle, so every step below depends on the grid and the timing
+registers alone, and no ACT or column placed around the steps can move a PREA
+or an RFM. The following table gives the steps for a slot whose command is on
+the bus in cycle S, with D = ceil((tRCD + 4) / 8) and L = ceil(tRP / 8) + 1.
+
+=============  ==============================================================================
+Cycle          Event
+=============  ==============================================================================
+S - 3 - Q      First window cycle, seen by the sequencer
+S - 2 - Q      ``o_act_block`` asserted, last scheduler ACT of the rank on the bus at S - Q
+S - 2 - Q + D  ``o_col_block`` asserted, last column of the rank on the bus at S - Q + D
+S - L          PREA on the bus, if a bank of the rank is open
+S              RFMab or REFab on the bus
+=============  ==============================================================================
+
+A row opened by the last ACT allowed (cycle S - Q) can take its column in cycle
+S - Q + D, the first cycle tRCD allows at COL_PHASE, so no ACT before the stop is
+wasted. The PREA point leaves tRP and one lost arbitration cycle before the slot.
+If the rank is not ready at that point the PREA issues as soon as readiness
+allows it. At the default timing set D is 7 and L is 7 cycles.
+
+The smallest window that always lets the PREA go at its point after a WR in the
+last column cycle is Q = D + L + ceil((CWL + 8 + tWR - 4) / 8), which is 31 cycles
+at the default timing set. The reset value of ``prd_quiet`` is 32.
+
+6.1.2 Late commands
+^^^^^^^^^^^^^^^^^^^
+
+A scheduled command that is not requested in its slot cycle issues as soon as it
+can and pulses ``o_prd_late`` (STATUS PRD_LATE), unless an earlier scheduled
+command of the rank is still owed or inside its tRFM or tRFC1, which is a
+collision on the grid. An RFM of a demand episode never counts as such an
+earlier command.
 
 6.2 Activation cap
 ------------------
@@ -318,18 +557,137 @@ ALERT threshold   Largest cap K     K x H(N)
 128               10                116.7
 ================  ================  ================================
 
-6.3 ALERT and mode changes
+6.3 Quotas and rotation
+-----------------------
+
+The cap is divided into per-domain quotas that are never lent. Each rank has
+its own RFM periods on the grid. ``hz_prac_periodic`` pulses
+``o_period_start[r]`` in every slot cycle of rank r, in either mode: cycle
+e + k x P for rank 0 (k = 1, 2, ...) and e + floor(P / 2) + k x P for rank 1
+(k = 0, 1, ...). This is the cycle in which ``o_prd_slot[r]`` pulses when the
+slot is armed, three cycles before the scheduled RFMab is on the bus. While
+ENABLE is 0 every cycle restarts both ranks.
+
+``hz_prac_quota`` counts the ACTs of every (domain, bank) pair in a second
+128 x 64 ``hz_ram_1r1w`` with the organisation and pipeline of the budget
+counts (section 4.3). The valid bits of a rank's pairs are cleared at each
+start of its period, so an ACT on the bus in cycle t counts in the period that
+holds cycle t + 2. At each start the rank also takes, for the new period:
+
+* the live QUOTA of every domain,
+* the active flag, set when periodic mode is live,
+* the period number, which is the number of starts since enable (the period
+  that begins at enable is period 0), modulo the live ROT_LEN.
+
+A domain is off phase in the rank when its PHASE differs from that number.
+The unit keeps the period number modulo every length from 1 to 8, one 3-bit
+counter each, so a new ROT_LEN gives the period number since enable modulo the
+new length with no divider. The count of a pair is compared with the rank's
+quota one cycle after its write, and a pair that reaches it is marked at quota
+until the next start of its rank. The quota test and the counts run in both
+modes, so the quota a domain sees depends only on its own ACTs and the grid.
+
+The outputs to the queue are given below for a start of rank r in cycle B and an
+ACT in cycle t.
+
+=========================  ==============================================================
+Output                     Behaviour
+=========================  ==============================================================
+``o_quota_clear[r]``       Pulses in cycle B when periodic mode is live or the ending
+                           period was active, in every cycle while ENABLE is 0 in
+                           periodic mode, and in the first cycle of demand mode for an
+                           active rank
+``o_at_quota``             Bit {domain, bank} set from cycle t + 4 for the ACT that
+                           reaches the quota. The bits of rank r read as zero in every
+                           cycle with ``o_quota_clear[r]``
+``o_quota_set_*``          Names the pair in cycle t + 4 for one cycle. It is suppressed
+                           in a cycle with ``o_quota_clear`` of its rank, when the clear
+                           wins
+``o_off_phase``            Bit r x 16 + d, level, holds the state of the period from
+                           cycle B + 1 on
+``o_evt_quota_over``       See below
+=========================  ==============================================================
+
+All of them are zero in demand mode, apart from the clear pulse in its first
+cycle. Quota rules start for a rank at its first start after periodic mode
+takes effect, because the counts of the period already in progress were not
+taken under quota rules, and end at once when demand mode takes effect. In the
+periodic grid no ACT reaches a rank between its quiet window and the end of
+tRFM after the slot, so the two-cycle offset of the counts never splits a
+burst of ACTs between two periods.
+
+``o_dom_at_budget`` carries budget state only. At the reset quota of 1 a
+domain reaches its quota in some bank with its first ACT of each period, and
+with a rotation length above 1 it is off phase in one rank for most of the
+time. Counting either would hold ``o_wr_domain_full`` for most of every period
+and stop the domain's writes to open rows and to banks below quota. The front
+end therefore treats a domain at quota like any other domain when it decides
+on a long write burst, and the queue decides whether the burst's exemption
+covers quota and phase throttling.
+
+``hz_prac_quota_check`` sums, for each phase p below the live ROT_LEN, the live
+QUOTA of the enabled domains whose PHASE is p, four domains per partial sum in
+the first stage and the totals and the compare against ACT_CAP in the second.
+``o_evt_quota_over`` is high in every cycle whose live setting of two cycles
+before has a phase over a nonzero ACT_CAP, so STATUS QUOTA_OVER is set four
+cycles after an apply or a PRD_CFG write that leads to such a setting.
+
+6.4 ALERT and mode changes
 --------------------------
 
-An ALERT in periodic mode starts an episode that pulses
-``o_evt_alert_periodic``, stops activations after the stop bound, and requests
-no RFM off the grid. The scheduled RFMs clear the ALERT, and the episode ends
-once ALERT_n has been high for ``abo_settle`` consecutive cycles. The
-determinism of the grid covers runs with no such ALERT.
+An ALERT in periodic mode starts a periodic hold in s = f + 3, which pulses
+``o_evt_alert_periodic`` and counts as an episode. Activations stop in
+f + 3 + B and no RFM is requested off the grid. The scheduled RFMs clear the
+ALERT, and with g the first cycle of the last run of cycles in which
+``i_alert_n`` is high, the hold ends in cycle g + 3 + S, when ``o_act_stop`` and
+``o_episode_active`` clear. A hold that ends before f + 3 + B stops no
+activation. The determinism of the grid covers runs with such an ALERT, because
+it moves no RFM.
 
-The live mode changes only at an interval boundary. An episode keeps the rules
-of the mode in which it started. A quiet window takes the mode at its first
-cycle and completes with its slot even if the mode changes inside it.
+The live mode changes only at an interval boundary. Let x be the first cycle in
+which the new mode is live at ``hz_prac``. The following table gives what
+happens to an episode that is in force in cycle x.
+
+=============================  ===================================================
+Episode in force in cycle x    Outcome
+=============================  ===================================================
+Periodic hold, switch to       The hold becomes a demand episode in x + 1, because
+demand mode                    demand mode has no grid to clear it. The first RFM
+                               request is in x + 1 and the second follows as in
+                               section 3.3 from what is left of the stop bound (in
+                               x + 2 when activations are already stopped). The
+                               episode then ends as in section 3.3. It is not a
+                               new episode, so no EPISODE or ALERT event is
+                               counted, and it keeps its charged domain.
+Demand episode, switch to      The episode completes under demand rules. If
+periodic mode                  ``i_alert_n`` is still low at its end check, the
+                               follow-on is a periodic hold with no stop bound, so
+                               activations stay stopped until the scheduled RFMs
+                               clear the ALERT. A scheduled RFMab that is decided
+                               during the settle time restarts it (section 3.3).
+=============================  ===================================================
+
+After a switch to demand mode, the first RFMab on the bus follows cycle x within
+the per-rank bound of section 3.2, within 63 cycles for a stop bound of at
+most 34. A scheduled RFMab that is still
+inside its tRFM in cycle x delays its rank's demand RFM until that tRFM ends,
+and the ``hz_prac`` monitor exempts such a switch. A quiet window takes the mode
+at its first cycle and completes with its slot even if the mode changes inside
+it.
+
+A demand episode still in force when periodic mode takes effect completes under
+demand rules. Its RFMs go ahead of every scheduled command of the rank: a quiet
+window that finds RFMs owed and released turns into the RFM job, and a window
+that starts while they are served waits for them. A scheduled command whose rank
+is then inside that episode's tRFM, or still serving it, issues late and is
+flagged as in section 6.1.2. The grid itself does not move.
+
+An RFM request that arrives in demand mode while a quiet window of the periodic
+grid still holds the rank (a periodic ALERT hold that becomes a demand episode
+at the switch) is served the same way. The window turns into the RFM job at
+once, so the first RFM of each rank follows the request within the bound of
+section 3.2, and the scheduled command of that window issues late. The
+conversion of the hold into a demand episode belongs to ``hz_prac``.
 
 7 Configuration
 ===============
@@ -349,8 +707,11 @@ Field                   Register            Use
 ``ref_postpone``        REF[6:4]            Postponement limit P
 ``ref_pullin``          REF[10:8]           Pull-in limit U
 ``prd_period``          PRD_PERIOD[15:0]    RFM period P in cycles, at least 4
-``prd_quiet``           PRD_CFG[7:0]        Quiet window, at least 24
+``prd_quiet``           PRD_CFG[7:0]        Quiet window, at least 31
 ``prd_act_cap``         PRD_CFG[15:8]       Activation cap K per bank
+``prd_rot_len``         PRD_ROT[3:0]        Rotation length in periods, 1 to 8
+``prd_quota``           DOM_PRD[7:0]        Quota per bank and period, at least 1
+``prd_phase``           DOM_PRD[18:16]      Rotation phase of the domain
 ======================  ==================  ===========================================
 
 8 Verification
@@ -361,9 +722,12 @@ bus, drive random scheduler traffic that honours the blocks with the pipeline
 latency of the contract, and check every bus command for tRAS, tRTP, tWR, tRP,
 tRFC1, tRFCsb, tRREFD (REFsb to REFsb and to ACT) and tRFM. The traffic stub of
 ``tb_hz_refresh`` sees a maintenance command only through readiness, from the
-fourth cycle after it is on the bus, as the scheduler does. The results below
-were taken with seeds 1 and 2 (``make unit-hz_refresh``, ``make unit-hz_prac``),
-all passing.
+fourth cycle after it is on the bus, as the scheduler does. Every run also
+carries the assertions of the units, ``a_rank_alert_bound`` included. The
+results below were taken with seeds 1 and 2 (``make unit-hz_refresh``, ``make
+unit-hz_prac``), all passing. The ``hz_refresh`` tests were last run after the
+opened-row and quiet-window rules were added, and the ``hz_prac`` tests (the
+last three rows), whose testbench does not contain ``hz_refresh``, before.
 
 =========================  ===================================================================
 Test                       Checks
@@ -382,21 +746,48 @@ t_alert_bound(_sb)         63 cycles on every episode at B = 34, WR-only traffic
 t_alert_held(_sb)          ALERT_n held low with four RFMs per episode, debt within P + 1
 t_periodic(_burst)         Every scheduled command on its grid cycle, cap, no late slot
 t_periodic_alert           ALERT in periodic mode, no RFM off the grid
-t_periodic_quiet           Quiet window of 24 with WR-only traffic
+t_periodic_quiet           Quiet window of 31 with WR-only traffic
 t_periodic_switch          Demand to periodic at a boundary, grid unchanged
+t_open_drain(_sb)          Stub serves opened rows first, no unforced refresh closes one unused
+t_open_drain_forced        One opened row never served, refresh waits until forced, P + 1 kept
+t_open_drain_alert         The same with random ALERTs, the RFM skips the wait
+t_sb_rfm4                  Same-bank, four RFMs per episode, random ALERTs, debt within P + 1
+t_quiet_stages             One ACT per window from 3 cycles before to 3 after the ACT stop,
+                           every ACT before the stop served, PREA at S - L, RFM on the grid
+t_switch_late              Demand episode in force at the switch to periodic, one late slot
+t_switch_demand            RFM request injected at the switch to demand in a quiet window, bound
 t_budget_word(_short)      One domain activating all 64 banks back to back, budgets exact
-t_attr(_periodic)          ALERT and stall attribution with one hammering domain
+t_budget_edge              ACTs of one pair from three cycles before to one after each
+                           boundary, with a budget of 2, throttle cycles exact
+t_attr(_periodic)          ALERT, stall and RFM attribution against a model of the tables
+t_attr_warmup              30,000 cycles of victim ACTs with no ALERT, then a hammer, charged
+                           to the attacker
+t_evt_timing               Cycle of every event of section 4.1, ACTs at f - 1 and f for the
+                           charged domain and at f + 2 and f + 3 for the window, stop bounds
+                           16 and 0
+t_mode_demand              Periodic hold turned into a demand episode, switch after and inside
+                           the stop bound, first RFM within 63 cycles
+t_mode_periodic            Demand episode across a switch to periodic mode, follow-on as a
+                           periodic hold with ALERT_n held low
 t_grid                     RFM grid, quiet window and mode latch across mode changes
+t_quota                    Random ACTs of four domains on eight banks with quota, phase,
+                           rotation length, cap and enable changes in mid-traffic, mode
+                           changes and one disable; every quota output and the over flag
+                           checked in every cycle against a model of section 6.3
 =========================  ===================================================================
 
 9 Limitations
 =============
 
 The postponement limit is guaranteed only when tREFI is at least the window W
-of section 2.1.
+of section 2.2, or when W is at most 2 x tREFI and P is at least 1.
 
-The ``hz_prac`` monitor of section 3.2 checks the first RFM on the subchannel.
-The bound per rank and its exceptions are checked by the unit testbench only.
+A row opened for a write in read mode can hold a refresh in the opened-row wait
+until the refresh is forced, and activations to the rank stay blocked for that
+time (section 2.1).
+
+The per-rank bound of section 3.2 is checked by assertions in simulation. The
+formal proofs cover the first RFM on the subchannel only.
 
 The activation cap relies on tRP being at least three cycles, so that a bank
 closed by a PRE is blocked before its next ACT can be picked.
@@ -404,3 +795,15 @@ closed by a PRE is blocked before its next ACT can be picked.
 The 63-cycle bound of section 3.2 is stated for the default timing set. A
 longer CWL + tWR or tRP lowers the largest stop bound by the same number of
 cycles.
+
+The mode switch tests of ``tb_hz_prac`` let the testbench act as both
+sequencers, so the 63-cycle bound after a switch to demand mode is checked
+against the testbench's RFM timing and not against ``hz_refresh``. No top-level
+test switches the mode with an ALERT in force.
+
+The heavy-hitter pipeline has not been through the full synthesis flow. A
+standalone Yosys and OpenSTA run of ``hz_prac_hh`` at the slow corner, with no
+buffer insertion, shows 0.70 ns of logic after the bank select on its worst
+path, the 64-to-1 read of a bank's entries and the row compare. The bank select
+register drives about 1,500 loads and relies on the flow's buffering, which
+that run does not do.
