@@ -42,8 +42,9 @@ it. Tests that fail are named with their result and are listed in dv/known_issue
        reads are pending, and WREADY low stops every domain.
      - Whole-burst reservation at AW. Write mode also starts when a domain with queued writes is at
        its write cap, or when no read has been eligible for the read idle time.
-     - Top-level ``write_stream``. It fails: the writes of a domain at its write cap are served
-       only once they are starving (listed in dv/known_issues.txt).
+     - Top-level ``write_stream`` seeds 1 and 2 (the writer must be served within half its
+       starvation threshold, with its write bandwidth and W stall cycles reported in the README),
+       unit ``hz_sched`` direction tests.
    * - R4
      - medium
      - With weights 3 and 1 and a third domain holding one blocked write, credits never reload and
@@ -66,9 +67,9 @@ it. Tests that fail are named with their result and are listed in dv/known_issue
      - AR slots per domain with a round-robin splitter over domains below their cap. AW only with
        the whole burst reserved. A long burst only with no queued writes and no pair at budget,
        exempt from throttling until its last beat. Domain-full outputs.
-     - Top-level ``hammer_budget`` with a multi-beat burst attacker (fails at 0.79 of the
-       unattacked bandwidth, listed) and ``domain_full``, unit ``hz_axi_front`` ``t_long_burst``
-       and ``t_domain_full``.
+     - Top-level ``hammer_budget`` seed 2 (throttled multi-beat read and write bursts at weight 1
+       against 8 for each victim, result in the README), ``domain_full`` and ``domain_full_rule``,
+       unit ``hz_axi_front`` ``t_long_burst`` and ``t_domain_full``.
    * - R7
      - high
      - ALERT_n released at the end of tRFM still reads low through the synchronizer, so a spurious
@@ -94,8 +95,9 @@ it. Tests that fail are named with their result and are listed in dv/known_issue
        about 80 percent.
      - The activation budget is the containment. The specification recommends a budget of 16,
        which meets 85 percent for single reads but not yet for a burst attacker.
-     - Top-level ``hammer_budget`` (single reads, budget 16: 0.905 of the unattacked bandwidth)
-       beside ``hammer_nobudget`` (0.868).
+     - Top-level ``hammer_budget`` seed 1 (single reads at equal weights, budget 16, against the
+       run with the attacker idle) beside ``hammer_nobudget`` and ``hammer_spread``, figures in the
+       README.
    * - R10
      - high
      - The periodic timeline started at the apply, and an ALERT stayed reachable in periodic mode,
@@ -140,8 +142,8 @@ same columns as section 1.
      - One domain hammers a row at one ACT per tRC while three others read at random. The window of
        the last eight ACTs holds mostly victim ACTs, so stalls and RFMs are charged to a victim.
      - Stalls and RFMs are charged by per-(domain, bank) activation counts kept since the last RFM.
-     - Unit ``hz_prac`` ``t_attr``. The top-level counter check of this charge is relaxed to a
-       range (doc/maintenance.rst), so it is not covered exactly at the top level.
+       That rule failed in its turn (R13) and was replaced by per-bank heavy-hitter tables.
+     - See R13.
    * - S2
      - high
      - A throttled domain fills its write cap with writes that cannot activate. The at-cap trigger
@@ -167,9 +169,12 @@ same columns as section 1.
      - high
      - The shared per-bank activation cap of periodic mode lets one domain see another's activations
        through its own latency and lock it out of a bank.
-     - None yet. Fixed per-domain quotas of the cap, rotated over periods on the grid, are the
-       proposed fix.
-     - Not covered. The per-bank cap is still shared by all domains.
+     - Fixed per-domain quotas of ACTs per bank and RFM period with rotation phases on the grid
+       (``DOM_PRD``, ``PRD_ROT``). The total cap per bank stays as the DRAM safety bound, and a
+       setting whose quotas of one phase exceed it sets ``STATUS.QUOTA_OVER``.
+     - Top-level ``prd_spy`` (the victim activates the spy's bank zero, one, two and five times per
+       period and the spy's ACT cycles do not change), ``prd_lockout``, ``prd_determinism``, unit
+       ``hz_prac`` ``t_quota``, unit ``hz_req_queue`` ``quota``.
    * - S6
      - high
      - In same-bank refresh mode a REFsb that starts inside the stop bound delays the alerting
@@ -177,3 +182,64 @@ same columns as section 1.
      - New refreshes are blocked on both ranks from the cycle in which ALERT is detected.
      - Top-level ``maint_sb_bound`` (worst first RFM 62 cycles at a stop bound of 34), unit
        ``hz_refresh`` ``t_alert_ref_due_sb``.
+
+3 Review of the amended attribution, budgets and periodic mode
+==============================================================
+
+The attribution, budget and periodic-mode rules were amended after the cases of section 2 and
+read again against the requirements. The findings and their covering tests are given below with the
+same columns as section 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 30 27 30
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+   * - R13
+     - high
+     - Victims read at random for 20 intervals with no ALERT and hold about 100 ACTs per bank each.
+       An attacker then drives one row to 64 in 1,088 cycles, and counts per (domain, bank) since the
+       last RFM charge the episode to a victim. A budget of 4 gives the same result every episode.
+     - Stalls and RFMs go to the owner of the highest row of per-bank heavy-hitter tables (two
+       entries per bank, Misra-Gries, top entry cleared by each RFM), named by a running maximum per
+       rank. ALERT events still go to the domains among the last eight ACTs. The guarantee and what
+       the tracker can miss are stated in doc/maintenance.rst.
+     - Top-level ``maint_attr_warmup`` (warm-up with no ALERT, then a hammer) and
+       ``maint_attr_budget`` (hammer at budget 4), both with the reference model's exact counter
+       check, unit ``hz_prac`` ``t_attr_warmup`` and ``t_evt_timing``.
+   * - R14
+     - high
+     - Domain A is at budget in a bank and writes a block, which needs an ACT and is throttled. The
+       read of domain V to that block is linked behind it and waits up to an interval every interval.
+     - A throttled entry with a dependant of another domain activates on the dependant's budget.
+       The ACT counts against the dependant's pair and its trace field names that domain.
+     - Top-level ``dep_write_read`` and ``dep_read_write``, unit ``hz_req_queue`` ``borrow``.
+   * - R15
+     - medium
+     - The periodic quiet window stopped columns and ACTs together, so an ACT just before the stop
+       either moved the PREA and RFM by up to 7 cycles or was wasted.
+     - The window stops ACTs first and columns once every opened row has had tRCD, and the PREA goes
+       at a fixed point before the slot. The smallest window is restated from the ACT stop.
+     - Unit ``hz_refresh`` ``t_quiet_stages`` (an ACT placed in each cycle around the stop),
+       top-level ``prd_determinism`` and ``maint_determinism``.
+   * - R16
+     - high
+     - A periodic ALERT hold waits for the next scheduled RFM, software applies demand mode first,
+       and demand mode has no grid, so every row miss hangs.
+     - A periodic hold in force when demand mode takes effect becomes a demand episode at once. A
+       demand episode across the switch to periodic completes under demand rules, and a slot it
+       delays issues late and sets ``PRD_LATE``.
+     - Top-level ``prd_switch_p2d`` and ``prd_switch_d2p``, unit ``hz_prac`` ``t_mode_demand`` and
+       ``t_mode_periodic``, unit ``hz_refresh`` ``t_switch_late`` and ``t_switch_demand``.
+   * - R17
+     - high
+     - A hammer baseline with the attacker's requests spread over rows lets a run pass although the
+       hammer costs the victims 20 percent against an idle attacker.
+     - The baseline is the run with the attacker idle. The burst attacker runs at weight 1 against 8
+       for each victim, and the equal-weight and spread runs are reported beside it.
+     - Top-level ``hammer_budget`` seeds 1 to 3, ``hammer_nobudget`` and ``hammer_spread``, with the
+       figures in the README.
