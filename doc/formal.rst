@@ -155,15 +155,33 @@ Task                    Properties            Engine               Depth      Re
 ``alert_rfm:bmc_b7``    F1, F2, F3, B = 7     abc scorr, bmc3      40         pass      333
 ``alert_rfm:bmc_free``  F1, F2, F3, B free    abc scorr, bmc3      40         pass      716
 ``alert_rfm:cover``     reachability          smtbmc yices         40         pass      269
-``sched:bmc``           S1, S2, S3            abc scorr, bmc3      40         pass      147
-``sched:prove``         S1, S2, S3            abc scorr, pdr       unbounded  pass      104
-``sched:wait``          S4                    abc scorr, bmc3      50         fail      166
-``sched:cover``         reachability          smtbmc yices         24         pass      791
+``sched:bmc``           S1, S2, S3            abc scorr, bmc3      40         error     (a)
+``sched:prove``         S1, S2, S3            abc scorr, pdr       unbounded  pass      450
+``sched:wait``          S4, hold 2, bound 40  abc scorr, bmc3      52         undecided (b)
+``sched:wait_pdr``      S4, hold 4, bound 60  abc scorr, pdr       unbounded  undecided (c)
+``sched:cover``         reachability          smtbmc yices         24         pass      971
 ======================  ====================  ===================  =========  ========  ==========
+
+The alert_rfm rows are from the run of the earlier scheduler revision. The sched rows were run on
+the current revision, four tasks at a time beside the builds of other work on a shared 8-core
+machine, so their times are longer than an idle run. (a) The Yosys step that writes the AIG of
+``sched:bmc`` was stopped twice by the kernel for lack of memory on that machine and the task did
+not run. ``sched:prove`` covers S1 to S3 without a bound.
+
+(b) ``sched:wait`` found no counterexample up to depth 45 within 30 s, but depth 46, the first
+depth at which a starving entry can have waited 40 cooperative cycles, was still open after more
+than 15 minutes when the task was stopped. The same AIG with the hold time of 4 and the bound of
+60, run by ``abc bmc3`` directly, stopped the same way at depth 66. Neither run is evidence for S4.
+(c) ``abc pdr`` on S4 had not converged after 60 minutes, in its second pass over 32 frames with
+some outputs timed out, and a second ``pdr`` on the hold-2 model had reached frame 22 after 11
+minutes. S4 is therefore not proved. It is checked only by the harness simulation of section 5, in
+which the longest cooperative wait was 43 cycles against the bound of 60, and by
+``a_starve_bound`` in the top-level tests.
 
 The cover tasks show that the monitors are not vacuous. They reach an RFMab one cycle inside the
 F1 bound, an RFMab after an ALERT that found maintenance under way, the last ACT that the RTL lets
-through after an ALERT, and starving column, ACT and PRE grants and a wait of 8 cycles.
+through after an ALERT, and starving column, ACT and PRE grants and a cooperative wait of 8
+cycles.
 
 An unbounded proof of F1 to F3 with ``abc pdr`` was tried and had not converged after 50 minutes
 (frame 24), so the ALERT-to-RFM proof is bounded at 40 cycles. This covers the first ALERT after the
@@ -187,6 +205,8 @@ Each property is also written as a concurrent assertion in its harness, in the p
 when ``YOSYS`` is not defined. ``formal/tb_fv_alert_rfm.sv`` and ``formal/tb_fv_sched.sv`` drive
 the harnesses with random inputs in Verilator (40 runs of 4000 cycles each, seed 1) with the
 assertions of the units enabled as well. In simulation the quiet time of 256 cycles runs in full.
+Every other run of the scheduler harness spends 200 of each 250 cycles in the cooperative state of
+S4, so that long cooperative waits occur, and the run prints the longest one.
 
 6 Not proved
 ============
@@ -201,6 +221,6 @@ The following are outside these proofs:
   DRAM timing part of the service time. S4 bounds the scheduler part only, in cooperative cycles
   from the cycle an entry is starving.
 * Queue traffic with more than five live entries.
-* S4 with readiness, blocks or throttles that are withheld or toggled inside the wait, and the
-  direction hold time of 16 cycles.
+* S4, which is undecided (section 4), and in any case S4 with readiness, blocks or throttles that
+  are withheld or toggled inside the wait, and the direction hold time of 16 cycles.
 * Per-ID order and loss or duplication in the read response path of ``hz_axi_front``.

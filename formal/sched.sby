@@ -16,7 +16,7 @@ bmc:   mode bmc
 bmc:   depth 40
 prove: mode prove
 wait:  mode bmc
-wait:  depth 80
+wait:  depth 52
 wait_pdr: mode prove
 
 [engines]
@@ -28,7 +28,10 @@ wait_pdr: abc scorr; dc2; pdr
 
 [script]
 grants: read_slang -D SYNTHESIS -D YOSYS -G WAIT_CHECK=0 -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
-~grants: read_slang -D SYNTHESIS -D YOSYS -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
+# The bounded run halves the hold time so that the whole bound fits in its depth
+wait: read_slang -D SYNTHESIS -D YOSYS -G MODE_HOLD=2 -G WAIT_BOUND=40 -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
+cover: read_slang -D SYNTHESIS -D YOSYS -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
+wait_pdr: read_slang -D SYNTHESIS -D YOSYS -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
 prep -top hz_fv_sched
 flatten
 opt -fast

@@ -109,5 +109,9 @@ fail CI. The other items are weaknesses or features that are not built yet.
   bank set is checked by the RTL's own assertions, not by the model.
 - An ACT in the two cycles before an interval boundary is not counted against the budget, so a
   domain can exceed its budget by one ACT per bank in an interval.
+- The formal starvation property of the scheduler (S4 in doc/formal.rst) is undecided. BMC did
+  not finish the first depth at which it can fail and the unbounded run did not converge, so it is
+  checked only in simulation. The BMC task of the scheduler grant rules did not run for lack of
+  memory, and their unbounded proof passes.
 - `make pnr`, the coverage target and the formal target in CI are not built yet. The design is far
   above the 40,000 cells that one layout run can take.
