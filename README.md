@@ -19,18 +19,29 @@ a fixed grid, and per-domain accounting, bandwidth shares and activation budgets
 ## Features
 
 - AXI4 slave with INCR, WRAP and FIXED bursts up to 256 beats, narrow transfers, DECERR and SLVERR
-  decode, four AR slots per domain, whole-burst write reservation and domain-full status outputs.
+  decode, four AR slots per domain, eight AW slots, whole-burst write reservation and domain-full
+  status outputs with a stated admission rule.
 - 64-entry read queue and 32-entry write queue with per-domain caps, same-block hazard links with
-  generation tags, age matrices and per-entry row-hit state.
+  generation tags, triangular age matrices, per-entry row-hit state, and budget, quota and phase
+  throttle bits. A throttled entry with a dependant of another domain activates on that domain's
+  budget.
 - 64 bank machines with every DDR5 rule of the specification as phase-aware nCK counters,
   cross-rank rules included.
 - Two-stage scheduler: row-hit first, oldest first, auto-precharge, read and write drain
-  watermarks, weighted per-domain shares and a starvation threshold per domain.
+  watermarks, weighted per-domain shares, and a starvation threshold per domain with starving
+  entries served oldest first across both queues.
 - ALERT back-off in demand mode with a programmable stop bound and 1, 2 or 4 RFMab per rank,
-  attribution of stalls and RFMs, per-(domain, bank) activation budgets, and a periodic RFM mode.
-- REFab and REFsb refresh with postponement and pull-in, post-reset quiet time and PREA.
+  ALERT events charged to the domains of the last eight ACTs, stalls and RFMs charged through
+  per-bank heavy-hitter tables, and per-(domain, bank) activation budgets exact across interval
+  boundaries.
+- Periodic RFM mode on a fixed grid with per-domain quotas of ACTs per bank and RFM period,
+  rotation phases, a total cap per bank as the DRAM safety bound, a staged quiet window, and
+  mode changes at the safe point with ALERT pending.
+- REFab and REFsb refresh with postponement and pull-in, opened rows served before a refresh
+  precharges, post-reset quiet time and PREA.
 - APB4 register file with shadow registers applied at the refresh-interval boundary, sticky
-  status and 64-bit per-domain and global counters, and a C header in `sw/`.
+  status and 64-bit per-domain and global counters with stated update cycles, and a C header in
+  `sw/`.
 
 ## Layout
 
