@@ -1915,6 +1915,7 @@ endtask
 
 `include "tb_tests_perf.svh"
 `include "tb_tests_maint.svh"
+`include "tb_tests_prd.svh"
 
 // =============================================================================
 // Dispatch
@@ -1947,6 +1948,7 @@ task automatic run_test(string name);
     default: begin
       run_perf_test(name, handled);
       if (!handled) run_maint_test(name, handled);
+      if (!handled) run_prd_test(name, handled);
       if (!handled) test_error($sformatf("unknown test %s", name));
     end
   endcase
