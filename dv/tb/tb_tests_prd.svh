@@ -17,8 +17,9 @@ always @(posedge clk) begin
       prd_quota.on_act(cycle, int'(cmd1_trace_domain), int'({cmd1_rank, cmd1_bg, cmd1_ba}));
     if (cmd_e'(cmd1_type) == CMD_RFMAB) prd_quota.on_rfm(cycle, int'(cmd1_rank));
   end
-  if (rst_n && axi_arvalid && axi_arready) prd_ar_cycles[axi_aruser].push_back(cycle);
-  if (dut_alert_n !== prd_alert_prev) begin
+  if (prd_quota != null && rst_n && axi_arvalid && axi_arready)
+    prd_ar_cycles[axi_aruser].push_back(cycle);
+  if (prd_quota != null && dut_alert_n !== prd_alert_prev) begin
     if (dut_alert_n === 1'b0) prd_alert_falls.push_back(cycle);
     else prd_alert_rises.push_back(cycle);
   end
