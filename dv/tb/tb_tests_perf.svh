@@ -1270,7 +1270,7 @@ task automatic t_throttled_writes();
 endtask
 
 `include "tb_tests_iso.svh"
-`include "tb_tests_prd.svh"
+`include "tb_tests_quota.svh"
 
 // =============================================================================
 // Dispatch
@@ -1291,7 +1291,7 @@ task automatic run_perf_test(string name, output bit handled);
     "throttled_writes":   t_throttled_writes();
     default: begin
       run_iso_test(name, handled);
-      if (!handled) run_prd_test(name, handled);
+      if (!handled) run_quota_test(name, handled);
     end
   endcase
 endtask
