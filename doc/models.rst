@@ -190,62 +190,50 @@ That arithmetic is checked by the bank timing unit tests against an nCK referenc
 
 The top-level testbench carries one transaction-level reference model (``dv/tb/tb_ref_model.sv``),
 written from the specification. Besides every AXI response it predicts every per-domain and global
-counter from the command bus and ALERT_n, and each test compares the prediction with the counters
-read over APB at its end. The counter check is on in every top-level test.
+counter from the command bus and ALERT_n, and each test compares every counter exactly with the
+prediction at its end, at the setup cycle of the low-word read. The counter check is on in every
+top-level test.
 
-8.1 Precision
--------------
+8.1 Events
+----------
 
-The cycle at which a command on the bus reaches its counter is not yet stated by the interface
-specification, so an event within six cycles of a read or a clear may or may not be in the value.
-The following table gives what the model predicts for each counter.
+The model counts each event in the cycle that section 6.5 of the interface specification gives,
+and takes a clear to drop the events counted up to its access cycle. Episodes follow the timeline
+of section 3.3 of "Refresh, RFM and ALERT Back-Off" and periodic holds that of its section 6.4. The
+following table gives what the model derives for each episode.
 
-==========================  ======================================================================
-Counter                     Prediction
-==========================  ======================================================================
-ACT, BYTES, REF, PRD_RFM    Count of bus commands, exact apart from the six-cycle lag
-EPISODE                     Exact for an episode that starts with no episode active. A fall of
-                            ALERT_n inside an episode may or may not add a follow-on episode.
-ALERT                       Domains among the last eight ACTs, taken for every detection cycle
-                            from the fall to four cycles after it. Exact where all of them agree.
-RFM                         RFMab of each demand episode, to the charged domain. The sum over the
-                            domains is exact. Each domain is exact where every cut gives the same
-                            charged domain.
-STALL                       From three cycles plus the stop bound after the fall to the end of
-                            the episode (last RFMab plus tRFM plus the settle time, or ALERT_n
-                            high plus the settle time in periodic mode), within 32 cycles
-==========================  ======================================================================
+===================  ===============================================================================
+Item                 Derivation
+===================  ===============================================================================
+Start s              f + 3 for a first low sample f with no episode active, e + 1 for a follow-on
+Window               the eight newest ACTs on slot 1 up to s - 1
+Charged domain       the heavy-hitter tracker after the commands up to s - 4, kept by a follow-on
+End check e          the last RFMab of the episode plus tRFM in cycles plus the settle time plus 1,
+                     or later when the drain request or another RFMab requires it
+Stall cycles         f + 3 + B to e, a follow-on from its start, a periodic hold to g + 2 + S
+Demand RFMs          every RFMab on slot 1 from s to e of a demand episode
+===================  ===============================================================================
 
-8.2 Attribution
----------------
+8.2 Heavy-hitter tracker
+------------------------
 
-The model holds two rules for the charged domain. By default it uses the rule of section 4.1 of
-"Refresh, RFM and ALERT Back-Off", the largest (domain, bank) activation count since the last
-RFMab of the bank's rank, with the two cycles before the episode start left out. The plusarg
-``+ATTR_HEAVY`` and the tests ``maint_attr_warmup`` and ``maint_attr_budget`` select the
-heavy-hitter rule of section 8.2 of the Hazelton-DMC architecture.
+The model keeps the tables and rank maxima of section 4.2 of "Refresh, RFM and ALERT Back-Off"
+from the ACTs and RFMabs on slot 1, in bus order, and records the domain they name at the end of
+every cycle, so that an episode placed three cycles in the past still reads the tables of its own
+cycle s - 4.
 
-The heavy-hitter tracker keeps two entries of row, count and owner per bank. An ACT that hits an
-entry raises its count and makes its domain the owner. A miss takes a free entry (count zero) with
-a count of one, and with both entries in use lowers both counts by one. An RFMab clears the higher
-entry of every bank of its rank (entry 0 on a tie) and the rank's running maximum. The running
-maximum of a rank takes the count and owner of every increment that reaches or passes it. The
-domain charged is the owner of the larger maximum of the two ranks, the one raised last on a tie,
-and none while both are zero. The decrement on a miss and the three tie rules are the model's
-choices, because the specification does not state them yet.
+Two tests check the charge to an attacker at the end of the run. In ``maint_attr_warmup`` three
+domains read at random over 32 rows each for 20 refresh intervals with no ALERT, and domain 0 then
+hammers one row while they go on reading. In ``maint_attr_budget`` domain 0 hammers one row at a
+budget of 4 activations per bank and interval against light random reads. Both expect the model to
+charge every episode to domain 0, the RFM counter of domain 0 to equal the number of RFMab on the
+bus, its ALERT counter to equal the number of episodes, and the RFM and STALL counters of the other
+domains to be zero.
 
-Two tests check the charge at the end of the run, when no event is in flight. In
-``maint_attr_warmup`` three domains read at random over 32 rows each for 20 refresh intervals with
-no ALERT, and domain 0 then hammers one row while they go on reading. In ``maint_attr_budget``
-domain 0 hammers one row at a budget of 4 activations per bank and interval against light random
-reads. Both expect the model to charge every episode to domain 0, the RFM counter of domain 0 to
-equal the number of RFMab on the bus, its ALERT counter to equal the number of episodes, and the
-RFM and STALL counters of the other domains to be zero.
+8.3 Not modelled
+----------------
 
-8.3 Not checked
----------------
-
-The following are not checked exactly until the interface specification states the cycle at which
-each event reaches its counter: the six-cycle lag of 8.1, the detection cycle at which the ALERT
-window and the charged domain are taken, the cycle at which a follow-on episode starts, and the
-last stall cycle of an episode.
+The model does not follow a periodic hold that becomes a demand episode at a switch to demand
+mode, nor a demand episode that ends in periodic mode, because no top-level test switches the mode
+with an ALERT in force. A test that changes the mode while RFMs are issued may turn off the RFM
+and PRD_RFM comparison, and the other counters are still compared.

@@ -48,115 +48,86 @@ package tb_ref_pkg;
     bit                  stream;
   endclass
 
-  // Counter prediction. A bus event in cycle c is in a read whose setup
-  // phase is in cycle s when c + lag <= s, and is dropped by a clear whose
-  // access phase is in cycle a when c + lag <= a. While the lag of a counter
-  // is not stated (-1), events within COUNT_LAG cycles of a read or a clear
-  // may or may not be in the value, and the prediction is a range.
-  localparam int COUNT_LAG = 6;
-  localparam int LAG_UNSTATED = -1;
+  // Counter prediction. A bus event in cycle c is counted in cycle c + lag.
+  // A read whose setup phase is in cycle p returns the events counted up to
+  // p - 1, and a clear whose access phase is in cycle a drops the events
+  // counted up to a.
+  localparam int COUNT_KEEP = 64;
 
   class tb_count;
     longint unsigned total;
-    longint unsigned unsure;
     longint signed   ev_cycle [$];
     longint unsigned ev_amount[$];
+    longint signed   cleared;
     int              lag;
 
-    function new(int lag = LAG_UNSTATED);
+    function new(int lag = 0);
       this.lag = lag;
       clear_all();
     endfunction
 
     function void clear_all();
-      total  = 0;
-      unsure = 0;
+      total   = 0;
+      cleared = -1;
       ev_cycle.delete();
       ev_amount.delete();
     endfunction
 
-    function void add(longint signed now, longint unsigned amount = 1);
+    // Event of bus cycle at, which may lie a few cycles before now
+    function void add(longint signed now, longint signed at, longint unsigned amount = 1);
+      if (at + lag <= cleared) return;
       total += amount;
-      ev_cycle.push_back(now);
+      ev_cycle.push_back(at + lag);
       ev_amount.push_back(amount);
-      while (ev_cycle.size() != 0 && ev_cycle[0] < now - 4 * ((lag > COUNT_LAG) ? lag : COUNT_LAG)) begin
+      while (ev_cycle.size() != 0 && ev_cycle[0] < now - COUNT_KEEP) begin
         void'(ev_cycle.pop_front());
         void'(ev_amount.pop_front());
       end
     endfunction
 
-    // Clear by a register write whose access phase is in cycle now
-    function void clear(longint signed now);
-      if (lag >= 0) begin
-        longint signed   kept_cycle [$];
-        longint unsigned kept_amount[$];
-        total = 0;
-        foreach (ev_cycle[i]) begin
-          if (ev_cycle[i] + lag > now) begin
-            total += ev_amount[i];
-            kept_cycle.push_back(ev_cycle[i]);
-            kept_amount.push_back(ev_amount[i]);
-          end
-        end
-        ev_cycle  = kept_cycle;
-        ev_amount = kept_amount;
-        unsure    = 0;
-        return;
-      end
-      unsure = 0;
-      foreach (ev_cycle[i]) if (ev_cycle[i] > now - COUNT_LAG) unsure += ev_amount[i];
+    function void clear(longint signed at);
+      longint signed   kept_cycle [$];
+      longint unsigned kept_amount[$];
       total = 0;
-      ev_cycle.delete();
-      ev_amount.delete();
-    endfunction
-
-    // Legal values of a read decided in cycle at
-    function void range(longint signed at, output longint unsigned low,
-                        output longint unsigned high);
-      longint unsigned recent;
-      recent = 0;
-      if (lag >= 0) begin
-        foreach (ev_cycle[i]) if (ev_cycle[i] + lag > at) recent += ev_amount[i];
-        low  = total - recent;
-        high = low;
-        return;
+      foreach (ev_cycle[i]) begin
+        if (ev_cycle[i] > at) begin
+          total += ev_amount[i];
+          kept_cycle.push_back(ev_cycle[i]);
+          kept_amount.push_back(ev_amount[i]);
+        end
       end
-      foreach (ev_cycle[i]) if (ev_cycle[i] > at - COUNT_LAG) recent += ev_amount[i];
-      low  = (total > recent) ? total - recent : 0;
-      high = total + unsure;
+      ev_cycle  = kept_cycle;
+      ev_amount = kept_amount;
+      cleared   = at;
+    endfunction
+
+    // Value of a read whose setup phase is in cycle at
+    function longint unsigned value(longint signed at);
+      longint unsigned later;
+      later = 0;
+      foreach (ev_cycle[i]) if (ev_cycle[i] >= at) later += ev_amount[i];
+      return total - later;
     endfunction
   endclass
 
-  // Bounds for counters that the ports do not fix exactly
-  class tb_bound;
-    longint unsigned low;
-    longint unsigned high;
-
-    function new();
-      low  = 0;
-      high = 0;
-    endfunction
-  endclass
-
-  // One ABO episode as seen from the ports
+  // One ABO episode or periodic hold, on the timeline of the specification
   class tb_episode;
-    longint signed   fall;
-    bit              isolated;
-    bit              periodic;
-    logic [15:0]     window_sure;
-    logic [15:0]     window_maybe;
-    logic [15:0]     charged_maybe;
-    int              charged_sure;
-    int unsigned     rfms;
-    longint signed   last_rfm;
-    longint signed   alert_high;
-    bit              attributed;
-    logic [15:0]     heavy_maybe;
-    int              heavy_sure;
-    logic [15:0]     count_maybe;
-    int              count_sure;
-    tb_episode       previous;
-    string           detail;
+    longint signed fall;
+    longint signed start;
+    bit            periodic;
+    bit            follow;
+    tb_episode     previous;
+    int            charged;
+    logic [15:0]   window;
+    longint signed drain;
+    int unsigned   requested;
+    int unsigned   seen;
+    longint signed last_rfm;
+    int unsigned   rfms;
+    longint signed stall_first;
+    longint signed stall_last;
+    bit            open;
+    string         detail;
   endclass
 
   // ===========================================================================
@@ -284,7 +255,9 @@ package tb_ref_pkg;
     tb_count         cnt_bytes     [NUM_DOMAINS];
     tb_count         cnt_ref;
     tb_count         cnt_prd_rfm;
-    tb_count         cnt_demand_rfm;
+    tb_count         cnt_episode;
+    tb_count         cnt_rfm       [NUM_DOMAINS];
+    tb_count         cnt_alert     [NUM_DOMAINS];
     tb_episode       episodes      [$];
     tb_episode       episode_cur;
     longint signed   cleared_at    [NUM_DOMAINS + 1] [5];
@@ -292,10 +265,10 @@ package tb_ref_pkg;
     // Live settings the counters and checks depend on
     bit              periodic;
     bit              rfm_class_unsure;
-    bit              rfm_sum_unsure;
     int unsigned     stop_bound;
     int unsigned     abo_settle;
     int unsigned     rfm_cycles;
+    int unsigned     rfm_count;
     int unsigned     budget        [NUM_DOMAINS];
     int unsigned     budget_next   [NUM_DOMAINS];
     longint signed   budget_switch;
@@ -322,13 +295,11 @@ package tb_ref_pkg;
     longint signed   act_hist_cycle[$];
     int unsigned     act_hist_dom  [$];
     int unsigned     act_hist_bank [$];
-    longint signed   rank_rfm_cycle[NUM_RANKS];
-    bit              alert_prev;
+    bit              alert_low     [longint signed];
 
     // Heavy-hitter charge, and its value at the end of each recent cycle
     tb_heavy_hitter  heavy;
     int              heavy_at      [longint signed];
-    bit              heavy_rule;
 
     function new();
       for (int d = 0; d < NUM_DOMAINS; d++) begin
@@ -347,21 +318,24 @@ package tb_ref_pkg;
       wr_cols = 0;
       now = 0;
       for (int d = 0; d < NUM_DOMAINS; d++) begin
-        cnt_act[d]   = new();
-        cnt_bytes[d] = new();
+        cnt_act[d]   = new(0);
+        cnt_bytes[d] = new(0);
+        cnt_rfm[d]   = new(1);
+        cnt_alert[d] = new(1);
         budget[d]    = 0;
         budget_next[d] = 0;
         stream_open[d] = 0;
         wr_cap[d] = DOM_CFG_RESET.wr_cap;
       end
-      cnt_ref = new();
-      cnt_prd_rfm = new();
-      cnt_demand_rfm = new();
+      cnt_ref = new(0);
+      cnt_prd_rfm = new(1);
+      cnt_episode = new(0);
       periodic = 0;
       rfm_class_unsure = 0;
       stop_bound = 16;
       abo_settle = 8;
       rfm_cycles = (980 + 7) / 8;
+      rfm_count = 1;
       budget_switch = -1;
       grid_start = -1;
       grid_period = 1365;
@@ -369,9 +343,7 @@ package tb_ref_pkg;
       attribution_acts = 0;
       budget_hits = 0;
       episode_cur = null;
-      alert_prev = 1;
       heavy = new();
-      heavy_rule = $test$plusargs("ATTR_HEAVY");
       clear_controller_state();
     endfunction
 
@@ -380,26 +352,26 @@ package tb_ref_pkg;
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         cnt_act[d].clear_all();
         cnt_bytes[d].clear_all();
+        cnt_rfm[d].clear_all();
+        cnt_alert[d].clear_all();
         for (int b = 0; b < NUM_BANKS; b++) interval_acts[d][b] = 0;
         stream_seen[d] = 0;
       end
       for (int d = 0; d <= NUM_DOMAINS; d++) for (int k = 0; k < 5; k++) cleared_at[d][k] = now;
       cnt_ref.clear_all();
       cnt_prd_rfm.clear_all();
-      cnt_demand_rfm.clear_all();
+      cnt_episode.clear_all();
       episodes.delete();
       episode_cur = null;
-      rfm_sum_unsure = 0;
       rd_pending.delete();
       wr_pending.delete();
       for (int b = 0; b < NUM_BANKS; b++) bank_open[b] = 0;
       act_hist_cycle.delete();
       act_hist_dom.delete();
       act_hist_bank.delete();
-      for (int r = 0; r < NUM_RANKS; r++) rank_rfm_cycle[r] = -1;
       interval_index = -1;
       grid_start = -1;
-      alert_prev = 1;
+      alert_low.delete();
       if (heavy != null) heavy.clear();
       heavy_at.delete();
     endfunction
@@ -687,16 +659,16 @@ package tb_ref_pkg;
       case (cmd)
         CMD_ACT: begin
           if (trace_valid) begin
-            cnt_act[domain].add(now);
+            cnt_act[domain].add(now, now);
             check_act(domain, bank, row);
             count_budget(domain, bank);
             heavy.act(bank, row, domain, now);
             act_hist_cycle.push_back(now);
             act_hist_dom.push_back(domain);
             act_hist_bank.push_back(bank);
-            // Keep every ACT since the older rank's last RFMab, for the charged domain
-            while (act_hist_cycle.size() > 16 && act_hist_cycle[0] <= rank_rfm_cycle[0] &&
-                   act_hist_cycle[0] <= rank_rfm_cycle[1]) begin
+            // The window needs the eight newest, and a few more cover a start
+            // that the model places in the past
+            while (act_hist_cycle.size() > 16) begin
               void'(act_hist_cycle.pop_front());
               void'(act_hist_dom.pop_front());
               void'(act_hist_bank.pop_front());
@@ -711,13 +683,13 @@ package tb_ref_pkg;
         end
         CMD_PREA: for (int b = 0; b < BANKS_PER_RANK; b++) bank_open[{rank, 5'(b)}] = 0;
         CMD_PRESB: for (int g = 0; g < NUM_BG; g++) bank_open[{rank, 3'(g), ba}] = 0;
-        CMD_REFAB, CMD_REFSB: cnt_ref.add(now);
+        CMD_REFAB, CMD_REFSB: cnt_ref.add(now, now);
         CMD_RFMAB: on_rfm(rank);
         default: ;
       endcase
       if (is_col_cmd(cmd)) begin
         if (trace_valid) begin
-          cnt_bytes[domain].add(now, BLOCK_BYTES);
+          cnt_bytes[domain].add(now, now, BLOCK_BYTES);
           serve_column(cmd, domain, bank);
         end
         if (cmd == CMD_RDA || cmd == CMD_WRA) bank_open[bank] = 0;
@@ -824,240 +796,158 @@ package tb_ref_pkg;
     // -------------------------------------------------------------------------
     // ALERT episodes
     // -------------------------------------------------------------------------
-    // Sampled every cycle with the ALERT_n that the controller sees
-    // The window is taken once the ACTs up to a few cycles after the fall,
-    // which still count, are on the bus.
+    // Called every cycle out of reset with the ALERT_n of the cycle, before the
+    // commands of the cycle. A start, an end check and a hold end are decided
+    // here from ALERT_n up to three cycles back and the commands up to the
+    // cycle before. The end check of a demand episode is only known two cycles
+    // after it, so its end and any episode that follows are placed in the past.
     function void on_alert(bit alert_n);
+      alert_low[now] = !alert_n;
+      if (alert_low.exists(now - 40)) alert_low.delete(now - 40);
       heavy_at[now - 1] = heavy.charged();
-      if (heavy_at.exists(now - 24)) heavy_at.delete(now - 24);
-      if (episode_cur != null && alert_n && episode_cur.alert_high < 0) episode_cur.alert_high = now;
-      if (episode_cur != null && !episode_cur.attributed && now > episode_cur.fall + 4) begin
-        attribute(episode_cur);
-      end
-      if (alert_prev && !alert_n) begin
-        tb_episode e;
-        if (episode_cur != null && !episode_cur.attributed) attribute(episode_cur);
-        e = new();
-        e.fall = now;
-        e.periodic = periodic;
-        e.rfms = 0;
-        e.last_rfm = -1;
-        e.alert_high = -1;
-        e.isolated = (episode_cur == null) || episode_done(episode_cur, now);
-        e.previous = null;
-        if (!e.isolated) begin
-          episode_cur.isolated = 0;
-          e.previous = episode_cur;
-        end
-        e.attributed = 0;
-        episodes.push_back(e);
-        episode_cur = e;
-      end
-      alert_prev = alert_n;
+      if (heavy_at.exists(now - 40)) heavy_at.delete(now - 40);
+
+      if (episode_cur != null && !episode_cur.periodic) demand_end_check();
+      if (episode_cur != null && episode_cur.periodic) hold_end_check();
+      if (episode_cur == null && low_in(now - 3)) start_episode(now, null);
     endfunction
 
-    // An episode is over once its RFMs have left tRFM and the settle time has
-    // passed with ALERT_n high; 16 cycles cover the pipeline.
-    local function bit episode_done(tb_episode e, longint signed at);
-      longint signed finish;
-      if (e.last_rfm < 0 && !e.periodic) return 0;
-      if (e.alert_high < 0) return 0;
-      finish = e.last_rfm + rfm_cycles;
-      if (e.alert_high > finish) finish = e.alert_high;
-      return at > finish + abo_settle + 16;
+    local function bit low_in(longint signed at);
+      return alert_low.exists(at) && alert_low[at];
     endfunction
 
-    // Window and charged domain for every detection cycle the ports allow
-    local function void attribute(tb_episode e);
-      int best_sure;
-      int heavy_sure;
-      e.window_sure   = '1;
-      e.window_maybe  = '0;
-      e.charged_maybe = '0;
-      e.heavy_maybe   = '0;
-      best_sure       = -2;
-      heavy_sure      = -2;
-      e.attributed    = 1;
-      for (longint signed cut = e.fall; cut <= e.fall + 4; cut++) begin
-        logic [15:0] window;
-        int          charged;
-        window = '0;
-        for (int i = act_hist_cycle.size() - 1, n = 0; i >= 0 && n < 8; i--) begin
-          if (act_hist_cycle[i] > cut) continue;
-        window[act_hist_dom[i]] = 1'b1;
-          n++;
+    local function int unsigned tail_cycles();
+      return rfm_cycles + abo_settle + 1;
+    endfunction
+
+    // End check e: every requested RFMab on the bus by e - S - N - 1 and no
+    // other RFMab from e - S - N to e + 2
+    local function void demand_end_check();
+      tb_episode     e;
+      longint signed check;
+      e = episode_cur;
+      if (e.seen < e.requested) return;
+      check = e.last_rfm + tail_cycles();
+      if (check < e.drain + 1) check = e.drain + 1;
+      if (now < check + 3) return;
+      e.stall_last = check;
+      e.open       = 0;
+      episode_cur  = null;
+      if (low_in(check - 2)) begin
+        start_episode(check + 1, e);
+        return;
+      end
+      for (longint signed c = check + 2; c <= now; c++) begin
+        if (low_in(c - 3)) begin
+          start_episode(c, null);
+          return;
         end
-        e.window_sure &= window;
-        e.window_maybe |= window;
-        charged = charged_domain(cut - 2);
-        if (charged >= 0) e.charged_maybe[charged] = 1'b1;
-        if (best_sure == -2) best_sure = charged;
-        else if (best_sure != charged) best_sure = -1;
-        charged = heavy_at.exists(cut - 2) ? heavy_at[cut - 2] : -1;
-        if (charged >= 0) e.heavy_maybe[charged] = 1'b1;
-        if (heavy_sure == -2) heavy_sure = charged;
-        else if (heavy_sure != charged) heavy_sure = -1;
       end
-      e.charged_sure = best_sure;
-      e.heavy_sure   = heavy_sure;
-      e.count_maybe  = e.charged_maybe;
-      e.count_sure   = best_sure;
-      if (heavy_rule) begin
-        e.charged_maybe = e.heavy_maybe;
-        e.charged_sure  = e.heavy_sure;
+    endfunction
+
+    // A periodic hold ends in g + 3 + S, g being the first cycle of the last
+    // run of cycles with ALERT_n high
+    local function void hold_end_check();
+      tb_episode e;
+      e = episode_cur;
+      for (longint signed c = now - 3 - abo_settle; c <= now - 3; c++) begin
+        if (!alert_low.exists(c) || alert_low[c]) return;
       end
-      // A fall during an episode is served by a follow-on episode, which keeps
-      // the charged domain of the one it follows
-      if (e.previous != null) begin
-        e.charged_maybe |= e.previous.charged_maybe;
-        e.charged_sure = -1;
+      e.stall_last = now - 1;
+      if (e.stall_last < e.stall_first) e.stall_last = e.stall_first - 1;
+      e.open = 0;
+      episode_cur = null;
+    endfunction
+
+    local function void start_episode(longint signed at, tb_episode previous);
+      tb_episode e;
+      int        newest;
+      e           = new();
+      e.start     = at;
+      e.follow    = (previous != null);
+      e.fall      = e.follow ? -1 : at - 3;
+      e.previous  = previous;
+      e.periodic  = periodic;
+      e.open      = 1;
+      e.seen      = 0;
+      e.rfms      = 0;
+      e.last_rfm  = -1;
+      e.stall_last = -1;
+      e.requested = e.periodic ? 0 : NUM_RANKS * rfm_count;
+      if (e.follow) begin
+        e.drain       = at + 1;
+        e.stall_first = at;
+      end else begin
+        e.drain       = (stop_bound >= 2) ? at - 1 + stop_bound : at + 1;
+        e.stall_first = at + stop_bound;
       end
-      // An empty window, as after a reset, leaves the charged domain open
-      if (e.window_maybe == '0) begin
-        e.charged_maybe = '1;
-        e.charged_sure  = -1;
-      end
-      e.detail = "ACTs up to the window (cycle:domain:bank):";
-      for (int i = act_hist_cycle.size() - 1, n = 0; i >= 0 && n < 14; i--, n++) begin
+
+      // Window: the eight newest ACTs up to at - 1
+      e.window = '0;
+      newest   = -1;
+      e.detail = "ACTs of the window (cycle:domain:bank):";
+      for (int i = act_hist_cycle.size() - 1, n = 0; i >= 0 && n < 8; i--) begin
+        if (act_hist_cycle[i] > at - 1) continue;
+        e.window[act_hist_dom[i]] = 1'b1;
+        if (newest < 0) newest = act_hist_dom[i];
         e.detail = {e.detail, $sformatf(" %0d:%0d:%0d", act_hist_cycle[i], act_hist_dom[i],
                                         act_hist_bank[i])};
+        n++;
       end
-      if (e.charged_maybe == '0 && act_hist_cycle.size() != 0)
-        e.charged_maybe[act_hist_dom[act_hist_cycle.size()-1]] = 1'b1;
+
+      // Charged domain from the tables after the commands up to at - 4
+      if (e.follow) begin
+        e.charged = previous.charged;
+      end else begin
+        e.charged = heavy_at.exists(at - 4) ? heavy_at[at - 4] : -1;
+        if (e.charged < 0) e.charged = (newest >= 0) ? newest : 0;
+      end
+
+      cnt_episode.add(now, at);
+      for (int d = 0; d < NUM_DOMAINS; d++) if (e.window[d]) cnt_alert[d].add(now, at);
+      episodes.push_back(e);
+      episode_cur = e;
     endfunction
 
-    // Largest (domain, bank) count since the bank's rank last got an RFMab
-    local function int charged_domain(longint signed cut);
-      int unsigned counts[bit [9:0]];
-      int          best;
-      int unsigned best_count;
-      best = -1;
-      best_count = 0;
-      for (int i = 0; i < act_hist_cycle.size(); i++) begin
-        bit [9:0] key;
-        int unsigned rank;
-        if (act_hist_cycle[i] > cut) break;
-        rank = act_hist_bank[i] >> 5;
-        if (act_hist_cycle[i] <= rank_rfm_cycle[rank]) continue;
-        key = {4'(act_hist_dom[i]), 6'(act_hist_bank[i])};
-        if (!counts.exists(key)) counts[key] = 0;
-        counts[key]++;
-        if (counts[key] >= best_count) begin
-          best_count = counts[key];
-          best = act_hist_dom[i];
-        end
+    local function void on_rfm(logic [RANK_W-1:0] rank);
+      heavy.rfm(rank);
+      if (episode_cur != null && !episode_cur.periodic) begin
+        if (episode_cur.seen < episode_cur.requested) episode_cur.seen++;
+        episode_cur.rfms++;
+        episode_cur.last_rfm = now;
+        cnt_rfm[episode_cur.charged].add(now, now);
+        return;
       end
-      return best;
+      cnt_prd_rfm.add(now, now);
     endfunction
 
-    // Episodes whose charged domain and window the ports fix to one value
-    function void episode_precision(output int unsigned total, output int unsigned charge_sure,
-                                    output int unsigned window_exact);
+    // Stall cycles y of one domain with y + 1 in (cleared, at - 1]
+    function longint unsigned stall_value(int domain, longint signed at);
+      longint unsigned total;
       total = 0;
-      charge_sure = 0;
-      window_exact = 0;
       foreach (episodes[i]) begin
-        tb_episode e;
+        tb_episode     e;
+        longint signed first;
+        longint signed last;
         e = episodes[i];
-        if (!e.attributed) continue;
-        total++;
-        if (e.charged_sure >= 0 && e.previous == null) charge_sure++;
-        if (e.window_sure == e.window_maybe) window_exact++;
+        if (e.charged != domain) continue;
+        first = e.stall_first;
+        if (first < cleared_at[domain][2]) first = cleared_at[domain][2];
+        last = (e.open || e.stall_last > at - 2) ? at - 2 : e.stall_last;
+        if (last >= first) total += last - first + 1;
       end
+      return total;
     endfunction
 
     function void dump_episodes();
       foreach (episodes[i]) begin
         tb_episode e;
         e = episodes[i];
-        $display("[model] episode %0d: ALERT_n fell %0d, isolated %0d, window %b..%b, charged %0d (%b), by bank counts %0d (%b), by heavy hitter %0d (%b), %0d RFMs, last %0d",
-                 i, e.fall, e.isolated, e.window_sure, e.window_maybe, e.charged_sure,
-                 e.charged_maybe, e.count_sure, e.count_maybe, e.heavy_sure, e.heavy_maybe,
-                 e.rfms, e.last_rfm);
+        $display(
+            "[model] episode %0d: %s start %0d (ALERT_n fell %0d), window %b, charged %0d, %0d RFMs, last %0d, stall %0d..%0d",
+            i, e.periodic ? "periodic hold" : (e.follow ? "follow-on" : "demand"), e.start, e.fall,
+            e.window, e.charged, e.rfms, e.last_rfm, e.stall_first, e.stall_last);
         $display("[model]   %s", e.detail);
-      end
-    endfunction
-
-    local function void on_rfm(logic [RANK_W-1:0] rank);
-      rank_rfm_cycle[rank] = now;
-      heavy.rfm(rank);
-      if (periodic) begin
-        cnt_prd_rfm.add(now);
-        return;
-      end
-      cnt_demand_rfm.add(now);
-      if (episode_cur != null) begin
-        episode_cur.rfms++;
-        episode_cur.last_rfm = now;
-      end
-    endfunction
-
-    // Bounds of the episode counters since the last clear of each
-    // Stall cycles are estimated from the last RFMab, tRFM and the settle
-    // time, which leaves the pipeline at each end open by this much.
-    localparam int STALL_SLACK = 32;
-
-    // An episode still running at the read counts only towards the upper bounds.
-    function void episode_bounds(output tb_bound alert[NUM_DOMAINS], output tb_bound rfm[NUM_DOMAINS],
-                                 output tb_bound stall[NUM_DOMAINS], output tb_bound count,
-                                 output tb_bound stall_total);
-      longint signed at;
-      at = now;
-      count = new();
-      stall_total = new();
-      for (int d = 0; d < NUM_DOMAINS; d++) begin
-        alert[d] = new();
-        rfm[d]   = new();
-        stall[d] = new();
-      end
-      foreach (episodes[i]) begin
-        tb_episode e;
-        longint signed stall_cycles;
-        e = episodes[i];
-        if (!e.attributed) attribute(e);
-        if (e.fall <= cleared_at[NUM_DOMAINS][2] - COUNT_LAG) continue;
-        if (!episode_done(e, at - COUNT_LAG)) begin
-          count.high += 2;
-          if (e.isolated && e.fall < at - 2 * COUNT_LAG) count.low++;
-          stall_total.high += at - e.fall + 16;
-          for (int d = 0; d < NUM_DOMAINS; d++) begin
-            if (e.window_sure[d] && e.isolated && e.fall < at - 2 * COUNT_LAG &&
-                e.fall > cleared_at[d][1])
-              alert[d].low++;
-            if (e.window_maybe[d]) alert[d].high += 2;
-            if (e.charged_maybe[d]) begin
-              rfm[d].high += e.rfms + 4;
-              stall[d].high += at - e.fall + 16;
-            end
-          end
-          continue;
-        end
-        if (e.isolated && e.fall > cleared_at[NUM_DOMAINS][2]) count.low++;
-        count.high += e.isolated ? 1 : 2;
-        for (int d = 0; d < NUM_DOMAINS; d++) begin
-          if (e.fall > cleared_at[d][1] && e.window_sure[d] && e.isolated) alert[d].low++;
-          if (e.fall > cleared_at[d][1] - COUNT_LAG && e.window_maybe[d]) alert[d].high += e.isolated ? 1 : 2;
-          if (e.fall > cleared_at[d][3] && e.charged_sure == d && e.isolated) rfm[d].low += e.rfms;
-          if (e.fall > cleared_at[d][3] - COUNT_LAG && e.charged_maybe[d]) rfm[d].high += e.rfms;
-        end
-        // A periodic-mode episode stops ACTs as a demand one does and ends once
-        // ALERT_n has been high for the settle time, and its stall cycles are
-        // charged like those of a demand episode.
-        if (e.periodic) begin
-          stall_cycles = e.alert_high + abo_settle - (e.fall + stop_bound);
-        end else begin
-          if (e.last_rfm < 0) continue;
-          stall_cycles = e.last_rfm + rfm_cycles + abo_settle - (e.fall + 3 + stop_bound);
-          if (e.alert_high > e.last_rfm + rfm_cycles) stall_cycles += e.alert_high - (e.last_rfm + rfm_cycles);
-        end
-        if (stall_cycles < 0) stall_cycles = 0;
-        stall_total.low += (stall_cycles > STALL_SLACK && e.isolated) ? stall_cycles - STALL_SLACK : 0;
-        stall_total.high += stall_cycles + STALL_SLACK;
-        for (int d = 0; d < NUM_DOMAINS; d++) begin
-          if (e.charged_sure == d && e.isolated && e.fall > cleared_at[d][2])
-            stall[d].low += (stall_cycles > STALL_SLACK) ? stall_cycles - STALL_SLACK : 0;
-          if (e.charged_maybe[d]) stall[d].high += stall_cycles + STALL_SLACK;
-        end
       end
     endfunction
 

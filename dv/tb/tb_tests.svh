@@ -252,7 +252,8 @@ task automatic dut_setup_body();
 
   model.stop_bound = cfg_abo[5:0];
   model.abo_settle = cfg_abo[23:16];
-  model.rfm_cycles = (int'(cfg_timing.t_rfm) + 4 + 7) / 8;
+  model.rfm_cycles = (int'(cfg_timing.t_rfm) + 7) / 8;
+  model.rfm_count = (cfg_abo[9:8] == 2'd0) ? 1 : (cfg_abo[9:8] == 2'd1) ? 2 : 4;
   u_dram.set_timing(cfg_timing);
   u_dram.set_refresh_check(cfg_refresh, cfg_ref_postpone, cfg_ref_pullin, cfg_same_bank);
   csr_write(REG_CTRL, {30'd0, cfg_refresh, 1'b1});
@@ -425,100 +426,65 @@ task automatic counter_clear(int unsigned domain, int unsigned kind, bit high_wo
   addr = (domain < NUM_DOMAINS) ? cnt_reg(domain, kind) : gcnt_reg(kind);
   csr_write(addr + (high_word ? 4 : 0), 32'hFFFF_FFFF);
   model.cleared_at[domain][kind] = apb_access_cycle;
-  if (domain < NUM_DOMAINS && kind == CNT_RFM) model.rfm_sum_unsure = 1;
   if (domain < NUM_DOMAINS) begin
-    if (kind == CNT_ACT) model.cnt_act[domain].clear(apb_access_cycle);
-    if (kind == CNT_BYTES) model.cnt_bytes[domain].clear(apb_access_cycle);
+    case (kind)
+      CNT_ACT:   model.cnt_act[domain].clear(apb_access_cycle);
+      CNT_ALERT: model.cnt_alert[domain].clear(apb_access_cycle);
+      CNT_RFM:   model.cnt_rfm[domain].clear(apb_access_cycle);
+      CNT_BYTES: model.cnt_bytes[domain].clear(apb_access_cycle);
+      default:   ;
+    endcase
   end else begin
-    if (kind == GCNT_PRD_RFM) model.cnt_prd_rfm.clear(apb_access_cycle);
-    if (kind == GCNT_REF) model.cnt_ref.clear(apb_access_cycle);
+    case (kind)
+      GCNT_PRD_RFM: model.cnt_prd_rfm.clear(apb_access_cycle);
+      GCNT_REF:     model.cnt_ref.clear(apb_access_cycle);
+      GCNT_EPISODE: model.cnt_episode.clear(apb_access_cycle);
+      default:      ;
+    endcase
   end
 endtask
 
-function automatic void check_range(string name, longint unsigned seen, longint unsigned low,
-                                    longint unsigned high);
-  if (seen < low || seen > high) begin
-    test_error($sformatf("counter %s: expected %0d..%0d, seen %0d", name, low, high, seen));
+function automatic void check_exact(string name, longint unsigned seen, longint unsigned expected);
+  if (seen != expected) begin
+    test_error($sformatf("counter %s: expected %0d, seen %0d", name, expected, seen));
   end
 endfunction
 
-// Read every counter and compare with the model. ACT, BYTES, REF, PRD_RFM
-// and the sum of the RFM counters are exact up to the bus-to-counter lag.
-// EPISODE is exact for isolated episodes. ALERT, STALL and the RFM split
-// per domain are bounded by the attribution cycles the ports allow.
+// Read every counter and compare with the model. Each value is exact at the
+// setup cycle of its low-word read. RFM and PRD_RFM are left out where a test
+// cannot tell demand RFMs from periodic ones across a mode change.
 task automatic check_counters_body();
   longint unsigned value;
   longint signed setup;
-  longint unsigned low;
-  longint unsigned high;
-  longint unsigned rfm_sum;
-  longint unsigned stall_sum;
-  tb_bound alert[NUM_DOMAINS];
-  tb_bound rfm[NUM_DOMAINS];
-  tb_bound stall[NUM_DOMAINS];
-  tb_bound episodes;
-  tb_bound stall_total;
+  int errors_before;
 
   if (!counter_check || !rst_n) return;
   test_phase = "counter check";
-  model.episode_bounds(alert, rfm, stall, episodes, stall_total);
-  rfm_sum = 0;
-  stall_sum = 0;
+  errors_before = test_errors;
   for (int d = 0; d < NUM_DOMAINS; d++) begin
-    model.episode_bounds(alert, rfm, stall, episodes, stall_total);
     counter_read(cnt_reg(d, CNT_ACT), value, setup);
-    model.cnt_act[d].range(setup, low, high);
-    check_range($sformatf("ACT[%0d]", d), value, low, high);
+    check_exact($sformatf("ACT[%0d]", d), value, model.cnt_act[d].value(setup));
     counter_read(cnt_reg(d, CNT_BYTES), value, setup);
-    model.cnt_bytes[d].range(setup, low, high);
-    check_range($sformatf("BYTES[%0d]", d), value, low, high);
+    check_exact($sformatf("BYTES[%0d]", d), value, model.cnt_bytes[d].value(setup));
     counter_read(cnt_reg(d, CNT_ALERT), value, setup);
-    if (model.episodes.size() != 0 && d < 8) begin
-      longint unsigned rfm_value;
-      longint unsigned stall_value;
-      longint signed unused;
-      counter_read(cnt_reg(d, CNT_RFM), rfm_value, unused);
-      counter_read(cnt_reg(d, CNT_STALL), stall_value, unused);
-      $display("counters: domain %0d ALERT %0d RFM %0d STALL %0d", d, value, rfm_value,
-               stall_value);
-    end
-    check_range($sformatf("ALERT[%0d]", d), value, alert[d].low, alert[d].high);
+    check_exact($sformatf("ALERT[%0d]", d), value, model.cnt_alert[d].value(setup));
     counter_read(cnt_reg(d, CNT_RFM), value, setup);
-    if (!model.rfm_class_unsure) check_range($sformatf("RFM[%0d]", d), value, rfm[d].low,
-                                             rfm[d].high);
-    rfm_sum += value;
+    if (!model.rfm_class_unsure) begin
+      check_exact($sformatf("RFM[%0d]", d), value, model.cnt_rfm[d].value(setup));
+    end
     counter_read(cnt_reg(d, CNT_STALL), value, setup);
-    check_range($sformatf("STALL[%0d]", d), value, stall[d].low, stall[d].high);
-    stall_sum += value;
+    check_exact($sformatf("STALL[%0d]", d), value, model.stall_value(d, setup));
   end
   counter_read(gcnt_reg(GCNT_REF), value, setup);
-  model.cnt_ref.range(setup, low, high);
-  check_range("REF", value, low, high);
+  check_exact("REF", value, model.cnt_ref.value(setup));
   counter_read(gcnt_reg(GCNT_PRD_RFM), value, setup);
-  model.cnt_prd_rfm.range(setup, low, high);
-  if (!model.rfm_class_unsure) check_range("PRD_RFM", value, low, high);
-  model.episode_bounds(alert, rfm, stall, episodes, stall_total);
+  if (!model.rfm_class_unsure) check_exact("PRD_RFM", value, model.cnt_prd_rfm.value(setup));
   counter_read(gcnt_reg(GCNT_EPISODE), value, setup);
-  check_range("EPISODE", value, episodes.low, episodes.high);
-  if (!model.rfm_sum_unsure && !model.rfm_class_unsure) begin
-    model.cnt_demand_rfm.range(setup, low, high);
-    check_range("RFM summed over domains", rfm_sum, low, high);
-  end
-  check_range("STALL summed over domains", stall_sum, stall_total.low, stall_total.high);
-  if ((test_errors != 0 || $test$plusargs("EPISODES")) && model.episodes.size() != 0) begin
+  check_exact("EPISODE", value, model.cnt_episode.value(setup));
+  if ((test_errors != errors_before || $test$plusargs("EPISODES")) && model.episodes.size() != 0) begin
     model.dump_episodes();
   end
-  $display("counters: %0d episodes (%0d..%0d), RFM sum %0d, STALL sum %0d (%0d..%0d)",
-           model.episodes.size(), episodes.low, episodes.high, rfm_sum, stall_sum,
-           stall_total.low, stall_total.high);
-  begin
-    int unsigned total;
-    int unsigned charge_sure;
-    int unsigned window_exact;
-    model.episode_precision(total, charge_sure, window_exact);
-    $display("counters: charged domain fixed in %0d of %0d episodes, ALERT window in %0d",
-             charge_sure, total, window_exact);
-  end
+  $display("counters: %0d episodes, every counter compared exactly", model.episodes.size());
 endtask
 
 // =============================================================================

@@ -1630,14 +1630,13 @@ class maint_tests;
     foreach (model.episodes[i]) begin
       tb_episode e;
       e = model.episodes[i];
-      if (e.previous != null) continue;
+      if (e.follow) continue;
       predicted++;
-      check(e.heavy_sure == attacker, $sformatf(
-            "episode of cycle %0d: expected the heavy-hitter charge on domain %0d, model gives %0d (%b)",
-            e.fall,
+      check(e.charged == attacker, $sformatf(
+            "episode of cycle %0d: expected the heavy-hitter charge on domain %0d, model gives %0d",
+            e.start,
             attacker,
-            e.heavy_sure,
-            e.heavy_maybe
+            e.charged
             ));
     end
     maint_read64(MAINT_CNT_EPISODE, episodes);
@@ -1677,7 +1676,6 @@ class maint_tests;
 
     maint_knobs();
     watchdog_limit = 200000;
-    model.heavy_rule = 1;
     power_on();
     maint_setup();
 
@@ -1708,7 +1706,6 @@ class maint_tests;
 
     maint_knobs();
     watchdog_limit = 200000;
-    model.heavy_rule = 1;
     cfg_budget[0] = 8'd4;
     power_on();
     maint_setup();
