@@ -29,6 +29,9 @@ OPERATORS = [
     ("~", ""),
 ]
 
+# Checkers compiled for simulation only, which a fault would weaken rather than break
+SIM_ONLY = ["hz_refresh_alert_check"]
+
 CONTROL = re.compile(r"\b(if|case)\b|\?|==|!=|&&|\|\|")
 
 
@@ -71,7 +74,7 @@ def mutate(text):
 def candidates(kind):
     for path in sorted(pathlib.Path("rtl").glob("hz_*.sv")):
         unit = unit_of(path)
-        if unit is None:
+        if unit is None or path.stem in SIM_ONLY:
             continue
         for number, text in body_lines(path):
             is_control = bool(CONTROL.search(text.split("//")[0]))
@@ -84,7 +87,7 @@ def candidates(kind):
 
 def table(drawn_path, table_path):
     rows = pathlib.Path(table_path).read_text().splitlines()
-    next_id = 1 + sum(1 for row in rows if row.startswith("M"))
+    next_id = 1 + max((int(row.split("\t")[0][1:]) for row in rows if row.startswith("M")), default=0)
     with open(table_path, "a") as out:
         for line in pathlib.Path(drawn_path).read_text().splitlines():
             file_name, number, kind = line.split(":")
