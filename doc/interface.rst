@@ -397,11 +397,11 @@ latency after the enable. Read data that arrives with no read outstanding is dro
 episode, in which activations stop after ``STOP_BOUND`` cycles and each rank receives ``RFM_COUNT``
 RFMab commands. The first RFM after ``i_alert_n`` falls is on the command slots within 63
 controller cycles. Each rank's first RFMab meets the same bound, except that a rank inside a
-refresh gets it as soon as that refresh ends (the exact per-rank rule is in the maintenance
-specification, section 3.2). The episode ends ``SETTLE`` cycles after the last RFM's tRFM has
+refresh gets it as soon as that refresh ends (the exact per-rank rule is in Refresh, RFM and
+ALERT Back-Off, section 3.2). The episode ends ``SETTLE`` cycles after the last RFM's tRFM has
 expired on both ranks with ``i_alert_n`` high. In periodic mode RFMs follow a fixed grid that no
-traffic can move, and ``QUIET`` must be at least 31 cycles at the default timing (maintenance
-specification, section 6.1).
+traffic can move, and ``QUIET`` must be at least 31 cycles at the default timing (Refresh, RFM
+and ALERT Back-Off, section 6.1.1).
 
 6 Registers
 ===========
