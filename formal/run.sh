@@ -19,11 +19,13 @@ SIZES=${SIZES:-"-D HZ_REDUCED"}
 # Proofs as "sby file:task". The fixed stop bound tasks (bmc_b0, bmc_b3,
 # bmc_b7) are covered by bmc_free, whose bound is free from 0 to 7. Cover
 # tasks write no VCD, which takes minutes per cover point for the whole
-# harness. The witness files remain. The starvation bound (sched:wait,
+# harness. The witness files remain. sched:bmc is left out because
+# sched:prove covers the same properties without a bound, and its AIG step
+# needs several GB beside the test builds. The starvation bound (sched:wait,
 # sched:wait_pdr) is left out because neither engine decides it, and
 # sched:cover because it runs past the task limit; both run on request
 # with PROOFS, and doc/formal.rst records their state.
-PROOFS=${PROOFS:-"alert_rfm:bmc_free alert_rfm:cover sched:bmc sched:prove"}
+PROOFS=${PROOFS:-"alert_rfm:bmc_free alert_rfm:cover sched:prove"}
 
 # Harness simulations with the concurrent assertions, as "harness:runs"
 SIMS=${SIMS:-"alert_rfm:40 sched:40"}

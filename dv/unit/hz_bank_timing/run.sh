@@ -26,6 +26,7 @@ mixed_random_timing    17 pass
 r1_maint               10 pass
 r2_rank_default        11 pass
 r2_rank_stretched      12 pass
+legal_faw_edge         18 pass
 assert_rank_switch     13 assert:a_rd_legal
 assert_refsb_after_act 14 assert:a_refsb_legal
 "

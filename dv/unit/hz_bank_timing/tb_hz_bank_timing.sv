@@ -573,6 +573,17 @@ module tb_hz_bank_timing;
     expect_range(CHK_PRE, 8, 229, 229, 1'b1);
   endtask
 
+  // Four ACTs one cycle apart at tFAW = 40 nCK. The first is at nCK 20, so the
+  // fifth is legal exactly at nCK 60, cycle 7, when the oldest window count
+  // is at its limit.
+  task automatic build_faw_edge();
+    at(2, CMD_ACT, 0);
+    at(3, CMD_ACT, 4);
+    at(4, CMD_ACT, 8);
+    at(5, CMD_ACT, 12);
+    at(7, CMD_ACT, 16);
+  endtask
+
   // Rank switches with stretched cross-rank values
   task automatic build_r2();
     at(2, CMD_ACT, 0);
@@ -667,6 +678,17 @@ module tb_hz_bank_timing;
         build_r1();
         start(TIMING_RESET);
         run_cycles(240);
+        mode = MODE_LEGAL;
+        run_cycles(3000);
+      end
+      "legal_faw_edge": begin
+        timing_cfg_t faw_timing;
+        faw_timing       = TIMING_RESET;
+        faw_timing.t_faw = 11'd40;
+        mode             = MODE_SCRIPT;
+        build_faw_edge();
+        start(faw_timing);
+        run_cycles(40);
         mode = MODE_LEGAL;
         run_cycles(3000);
       end
