@@ -152,8 +152,14 @@ parallel (``JOBS``, every core by default), prints one PASS or FAIL line each an
 and fails on any failed, undecided, erroring or missing task. Each task is stopped after ``LIMIT``
 seconds (1200 by default) and then counts as failed. The script runs each task on a copy of its
 ``.sby`` file with the small build define. For the cover tasks the copy also turns off the VCD
-traces, which take minutes per cover point for the whole harness. The witness files remain. The fixed stop bound tasks ``bmc_b0``, ``bmc_b3`` and
-``bmc_b7`` are not run by default, because ``bmc_free`` checks every bound from 0 to 7.
+traces, which take minutes per cover point for the whole harness. The witness files remain.
+
+CI runs ``alert_rfm:bmc_free``, ``alert_rfm:cover`` and ``sched:prove`` with the harness
+simulations. The fixed stop bound tasks ``bmc_b0``, ``bmc_b3`` and ``bmc_b7`` are not run by
+default, because ``bmc_free`` checks every bound from 0 to 7, and ``sched:bmc`` is not, because
+``sched:prove`` proves the same properties without a bound. The starvation tasks ``sched:wait`` and
+``sched:wait_pdr`` are left out of CI because neither engine decides S4 (section 4.1), and
+``sched:cover`` because it runs past the task limit. All of them run when named in ``PROOFS``.
 
 The following table gives the results and wall-clock times of the tasks at the small build. They
 were measured one or two tasks at a time on an 8-core machine that other jobs loaded to about 20
