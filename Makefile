@@ -13,7 +13,7 @@ JOBS       ?= $(shell echo $$(( $(CORES) / $(PAR) > 0 ? $(CORES) / $(PAR) : 1 ))
 
 VFLAGS     := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -j $(JOBS) \
-              -CFLAGS -O1 -CFLAGS -std=c++17
+              -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 
 # The test binaries carry line, branch and cover-point coverage, so that one
 # build and one run serve both make test and make coverage
