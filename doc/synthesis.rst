@@ -19,14 +19,18 @@ sign-off. No timing exception is set.
 2 Results
 =========
 
-The last ``make synth`` run was made on the design before the final changes to the scheduler
-(activation credits of the row pick) and the refresh manager (REFsb rank block and forced refresh),
-so the figures below are of that earlier revision. A separate synthesis of the changed scheduler
-alone, with Yosys and ABC at the slow corner outside the flow, gave 118,700 cells and a worst path
-of 1.69 ns. The following table gives the cell count of each unit from that ``make synth`` run. The
-design contains 452,816 cells in all, of which 41,806 are flip-flops and 23 are register-file
-macros. This is far above the 40,000 cells that one layout run can take here, so ``make pnr`` will
-have to run unit by unit or at reduced queue sizes.
+Two ``make synth`` runs are recorded. The later one was made on the revision before the periodic
+quotas, the heavy-hitter attribution, the dependant rule of the queues, the oldest-first service
+of starving entries and the staged refresh windows were added, so it does not describe the current
+RTL, which has not been synthesized as a whole. That run gave 481,981 cells, of which 42,193 are
+flip-flops and 23 are register-file macros, and every endpoint met the clock at the slow corner
+with a worst slack of 300 ps (``hz_req_queue``, hazard link register). Its worst slack per unit
+was 552 ps (``hz_axi_front``), 1,140 ps (``hz_bank_timing``), 855 ps (``hz_sched``), 1,887 ps
+(``hz_dfi_if``), 1,284 ps (``hz_refresh``), 1,939 ps (``hz_prac``) and 1,243 ps (``hz_csr``).
+The table below gives the cell count of each unit from the earlier run, on the revision before
+the activation credits of the row pick and the REFsb rank block. It contains 452,816 cells. Both
+are far above the 40,000 cells that one layout run can take here, so ``make pnr`` lays out the
+small build unit by unit (section 3).
 
 ==================  =========  =========  ==========  =====================================
 Unit                Cells      Registers  Slack (ps)  Worst path
