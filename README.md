@@ -82,75 +82,64 @@ background and then calls `make lint`, `make elab`, `make test`, `make coverage`
 
 ## Measured results
 
-The figures below were measured by `make test` (top-level tests named in the table) and by
-`make synth`, against the targets of the requirements.
+The figures below were measured by the top-level tests of `make test` named in the table, on the
+merged design of this revision, and by the runs named in the last rows, against the targets of the
+requirements.
 
-| Measure | Target | Measured | Test |
+| Measure | Target | Measured | Test or target |
 |---|---|---|---|
-| Data-bus utilization, random 64-byte reads from four domains | at least 0.70 | 0.855 and 0.857 | `util_random4` seeds 1, 2 |
-| Row hits across bank groups | one column command and one R beat per cycle | 1.00 and 1.00 | `throughput` |
-| Other domains' bandwidth under a single-row hammer by single reads, threshold 64, 350 ns RFM, budget 16, equal weights | at least 0.85 of their bandwidth with the attacker idle | 0.905 | `hammer_budget` seed 1 |
-| The same with a burst attacker of weight 1 against 8 for each victim | at least 0.85 of their bandwidth with the attacker idle | 0.820 (missed) | `hammer_budget` seed 2 |
-| The same with a burst attacker and equal weights (reported only) | none | 0.852 | `hammer_budget` seed 3 |
-| The same without a budget (reported only) | none | 0.868 single reads, 0.769 bursts | `hammer_nobudget` |
-| The attacker's requests spread over rows and banks instead (reported only) | none | 0.930 single reads, 0.907 bursts at weight 1 against 8, 0.874 bursts at equal weights | `hammer_spread` seeds 1 to 3 |
-| Write bandwidth of a domain streaming writes at its write cap beside three random readers (reported only) | none | 0.015 of the bus, W stalled 41 cycles of 10,920 after its AW was taken | `write_stream` seed 1 |
-| Share of two backlogged domains with weights 3:1 and a blocked write | 2.7 to 3.3 | 2.909 | `shares_3to1` |
-| Worst wait of a row-miss reader with threshold 256 beside row-hit streams | within its bound | 319 to 347 cycles | `starve_rowhit` seeds 1 to 6 |
-| Worst write wait of a domain streaming at its write cap beside three readers | below its threshold of 1024 | 803 and 802 cycles | `write_stream` seeds 1, 2 |
-| First RFM after ALERT in demand mode, stop bound 34 | at most 63 cycles | 62 | `maint_sb_bound` |
-| Periodic RFM cycles with and without an attacker | identical | identical, no ALERT | `maint_determinism` |
-| Activations per (domain, bank) per interval | never above the budget | exact | `budget_word` |
-| Full-size synthesis, slow corner, before placement, previous scheduler and refresh revision | 2857 ps | worst slack +281 ps, 452,816 cells | `make synth` |
-| RTL line and branch coverage, partial suite (doc/coverage.rst) | at least 90 percent each | 98.2 and 99.2 percent, 39 of 42 cover points | `make coverage` |
-| Small build (`HZ_REDUCED`) synthesis, slow corner, before placement | 2857 ps | worst slack +716 ps, 119,204 cells | `HZ_REDUCED=1 bash syn/run_synth.sh` |
-| Small build netlist leaving reset from X, control outputs known | every cycle | known in all 64 cycles checked | `syn/gate_sim.sh` |
+| Data-bus utilization, random 64-byte reads from four domains | at least 0.70 | 0.870 and 0.867 | `util_random4` seeds 1, 2 |
+| Row hits across bank groups | one column command and one R beat per cycle | 1.00 | `throughput` |
+| Other domains' bandwidth under a single-row hammer by single reads, threshold 64, 350 ns RFM, budget 16, equal weights | at least 0.85 of their bandwidth with the attacker idle | 0.896 | `hammer_budget` seed 1 |
+| The same with a throttled burst attacker (multi-beat reads and writes) of weight 1 against 8 for each victim | at least 0.85 of their bandwidth with the attacker idle | 0.864 | `hammer_budget` seed 2 |
+| The same with the burst attacker at equal weights (reported only) | none | 0.819 | `hammer_budget` seed 3 |
+| The same without a budget (reported only) | none | 0.857 single reads, 0.811 bursts | `hammer_nobudget` seeds 1, 2 |
+| The attacker's requests spread over rows and banks instead (reported only) | none | 0.912 single reads, 0.912 bursts at weight 1 against 8, 0.848 bursts at equal weights | `hammer_spread` seeds 1 to 3 |
+| Share of two backlogged domains with weights 3:1 and a blocked write | 2.7 to 3.3 | 2.911 | `shares_3to1` |
+| Worst wait of a row-miss reader with threshold 256 beside row-hit streams | within its bound of 4417 unblocked cycles | 313 to 332 cycles | `starve_rowhit` seeds 1 to 6 |
+| Write bandwidth of a domain streaming writes at its write cap beside three random readers (reported only) | none | 0.021 and 0.020 of the bus, W stalled 56 and 54 cycles after its AW was taken | `write_stream` seeds 1, 2 |
+| Worst write wait of that domain | below its threshold of 1024 | 812 and 1057 cycles (seed 2 missed) | `write_stream` seeds 1, 2 |
+| First RFM after ALERT in demand mode, stop bound 34, per rank | at most 63 cycles | 62 | `maint_sb_bound` |
+| Periodic RFM cycles with and without an attacker, with quotas, and with an ALERT in periodic mode | identical | identical | `prd_determinism` seeds 1, 2, `prd_quiet_act` |
+| A spy's ACT cycles while a victim activates the spy's bank 0, 1, 2 and 5 times per period | identical | identical | `prd_noninterference` |
+| Activations per (domain, bank) per interval, ACTs around the boundary included | never above the budget | exact | `budget_word`, `budget_boundary` |
+| Full-size synthesis, slow corner, before placement, revision before this one's RTL changes | 2857 ps | worst slack +300 ps, 481,981 cells | `make synth` |
+| Small build (`HZ_REDUCED`) synthesis, slow corner, before placement | 2857 ps | worst slack +716 ps, 119,204 cells | `make pnr` (synthesis step) |
+| Small build netlist leaving reset from X, control outputs known | every cycle | known in all 64 cycles checked | `make pnr` (`syn/gate_sim.sh`) |
 
-The last run of `bash .ci/run` on a clean clone, before coverage and formal joined CI, took 21
-minutes on 8 cores. `make test` gave 371 passed, 0 failed and 7 known failures, and `make mutants` killed 29 of the 30 planted faults. The
-survivor (M27) is waived as equivalent, with its reason in `dv/mutants/waivers.txt`.
+The top-level run of this revision gave 112 passed and the 11 known failures listed below, and every
+unit test passed. `make coverage` and `make mutants` of this revision were not complete when the
+figures above were written (doc/coverage.rst gives the last coverage run, on a partial suite). Of
+the 30 planted faults, the five rows drawn in this revision were each run against their test and
+killed, and M27 stays waived as equivalent, with its reason in `dv/mutants/waivers.txt`.
 
 ## Known issues
 
 The failing tests below stay in the suite and are listed in `dv/known_issues.txt`, so they do not
 fail CI. The other items are weaknesses or features that are not built yet.
 
-- `write_stream`: the writes of a domain at its write cap are served only once they are starving,
-  and 287 of the streaming domain's 415 ACTs close unused.
-- `hammer_budget` seed 2: a throttled attacker with multi-beat bursts at weight 1 against 8 leaves
-  the others 0.82 of their bandwidth at budget 16, below the 0.85 target. Most of the loss is in
-  the 160 direction switches that its write bursts cause.
-- `budget_boundary`: an ACT in either of the two cycles before an interval boundary is counted in
-  neither interval, so the interval that starts there gives the pair one ACT over its budget.
-- `domain_full_rule`: an AW of a domain whose status bit was clear two cycles before is held after
-  a run of AWs of the same domain, although the domain has room.
-- Periodic mode has no per-domain quotas and rotation yet, so the `prd_` tests fail, and a
-  periodic ALERT hold in force when demand mode takes effect is never served (`prd_switch_p2d`).
-- `prd_mode_traffic`: after switches between periodic and demand mode the DRAM model sees up to
-  nine refreshes pulled in, against a limit of four.
-- `shared_id_throttle` seeds 1, 2 and 7: a domain with a budget of one spends each interval's ACT
-  on a row that the next refresh closes before its read, so its reads, and the reads sharing its
-  ID, never complete. Budgets of two, same-bank refresh, no postponement and periodic mode pass.
-- `shared_id_throttle` seed 10: in periodic mode with ALERTs the STALL counters count the cycles of
-  periodic-mode episodes, which the reference model does not expect.
-- `starve_rowhit` seeds 1 and 6: the scheduler's starvation-bound assertion fires under row-hit
-  streams of other domains. The formal starvation property fails on a related trace
-  (doc/formal.rst).
-- `domain_full` seed 2: an AW of a domain whose status bit is clear waits one cycle.
-- The per-domain ALERT, STALL and RFM counters are checked only as ranges, and seven maintenance
-  tests switch the counter check off because the reference model and the RTL charge different
-  domains in some episodes. The cause is not found yet.
-- Periodic mode shares one activation cap per bank among all domains, which leaks activations
-  between domains. Fixed per-domain quotas are not built.
-- The RTL monitor of the ALERT bound checks the first RFM on the subchannel. The per-rank bound is
-  checked by the testbenches only.
-- In same-bank refresh mode with four RFMs per episode the forced-refresh window is longer than
-  tREFI, so the postponement limit then depends on the gaps between episodes.
+- `maint_determinism`, `maint_periodic_alert` and `maint_apply_hammer` run their periodic-mode
+  traffic under the reset quotas (one ACT per bank in one RFM period of four), which is too slow to
+  finish within the run limit. The tests need quotas set for their traffic.
+- `write_stream` seed 2: the writes of a domain at its write cap wait up to 1057 cycles, past the
+  threshold of 1024, and 272 of its 463 ACTs close unused before their WR.
+- `cfg_midtraffic` seed 2: an AW of a domain whose write-full bit is clear is held.
+- `quota_switch_d2p`, `quota_switch_p2d` and `quota_mode_traffic`: after mode switches an RFMab is
+  seen five cycles off its grid slot, a STALL counter differs from the reference model, and the DRAM
+  model reports rule violations. The `prd_switch_*` and `prd_mode_traffic` tests of the same
+  switches pass, so the two sets of tests disagree on the rules they check.
+- `shared_id_throttle` seed 1: a read on a shared ID waits behind the catch-up refreshes after
+  refresh is enabled, longer than the test allows. Budgets of 1 and 2, REFsb, postponement and
+  pull-in off, ALERT episodes and periodic mode (seeds 2 to 10) pass.
+- The formal starvation property (S4) is not decided by either engine at the small sizes, so it is
+  left out of `make formal` in CI and is checked by simulation only (doc/formal.rst).
+- A domain outside its periodic phase can fill the write queue with a long write burst, because the
+  long-burst admission and the write-full status look at budgets only.
+- The dependant of a throttled entry is the first later entry of another domain and is never
+  replaced.
+- The per-rank ALERT check of the DRAM model cannot tell a forced refresh from an unforced one.
+- `make pnr` lays the small build out unit by unit. No unit has been routed to completion yet, and
+  the top-level test on the small-build netlist has not been run.
+- The current RTL has not been synthesized as a whole, so the synthesis figures above belong to the
+  previous revision.
 - Two reads of one block are kept in queue order, which the specification allows but does not need.
-- The DRAM model checks tRREFD between REFsb commands only. A REFsb followed by an ACT to another
-  bank set is checked by the RTL's own assertions, not by the model.
-- The small build is 119,204 cells, three times the 40,000 cells that one layout run can take, so
-  `make pnr` lays it out unit by unit (doc/synthesis.rst). No unit has been routed to completion
-  yet, and the top-level test on the small-build netlist has not been run.
-- The cover task of the scheduler harness does not finish within the formal time limit, because
-  writing its traces takes most of the time (doc/formal.rst).
