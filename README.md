@@ -107,8 +107,8 @@ requirements.
 | Small build (`HZ_REDUCED`) synthesis, slow corner, before placement | 2857 ps | worst slack +716 ps, 119,204 cells | `make pnr` (synthesis step) |
 | Small build netlist leaving reset from X, control outputs known | every cycle | known in all 64 cycles checked | `make pnr` (`syn/gate_sim.sh`) |
 
-The top-level run of this revision gave 112 passed and the 11 known failures listed below, and every
-unit test passed. `make coverage` and `make mutants` of this revision were not complete when the
+The unit and top-level tests of this revision gave 457 passed, 0 failed and the 11 known failures
+listed below (the closing count of `scripts/summary.py`). `make coverage` and `make mutants` of this revision were not complete when the
 figures above were written (doc/coverage.rst gives the last coverage run, on a partial suite). Of
 the 30 planted faults, the five rows drawn in this revision were each run against their test and
 killed, and M27 stays waived as equivalent, with its reason in `dv/mutants/waivers.txt`.
