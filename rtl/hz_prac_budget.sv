@@ -27,11 +27,14 @@ module hz_prac_budget
   // ===========================================================================
   // Counts for the current interval
   // ===========================================================================
-  logic                    write_valid;
-  domain_t                 write_domain;
-  bank_idx_t               write_bank;
-  logic      [COUNT_W-1:0] write_count;
+  logic                    upd_valid;
+  domain_t                 upd_domain;
+  bank_idx_t               upd_bank;
+  logic      [COUNT_W-1:0] upd_count;
 
+  // Counts are compared one cycle after their write, so a write in the
+  // boundary cycle meets the budget applied there. An update seen in the
+  // boundary cycle was written in the old interval and is dropped.
   hz_prac_count u_count (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -40,35 +43,11 @@ module hz_prac_budget
       .i_act_bank  (i_act_bank),
       .i_clear_all (i_interval_start),
       .i_clear_rank('0),
-      .o_upd_valid (write_valid),
-      .o_upd_domain(write_domain),
-      .o_upd_bank  (write_bank),
-      .o_upd_count (write_count)
+      .o_upd_valid (upd_valid),
+      .o_upd_domain(upd_domain),
+      .o_upd_bank  (upd_bank),
+      .o_upd_count (upd_count)
   );
-
-  // The count is compared one cycle after its write, so a write in the
-  // boundary cycle meets the budget applied there. An update seen in the
-  // boundary cycle was written in the old interval and is dropped.
-  logic                    upd_valid_r;
-  domain_t                 upd_domain_r;
-  bank_idx_t               upd_bank_r;
-  logic      [COUNT_W-1:0] upd_count_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      upd_valid_r <= 1'b0;
-    end else begin
-      upd_valid_r <= write_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (write_valid) begin
-      upd_domain_r <= write_domain;
-      upd_bank_r   <= write_bank;
-      upd_count_r  <= write_count;
-    end
-  end
 
   // ===========================================================================
   // At-budget vector and throttle
@@ -83,9 +62,9 @@ module hz_prac_budget
   domain_t                       set_domain_r;
   bank_idx_t                     set_bank_r;
 
-  assign upd_pair = {upd_domain_r, upd_bank_r};
-  assign upd_budget = i_budget[upd_domain_r];
-  assign reach      = upd_valid_r && (upd_budget != '0) && (upd_count_r >= upd_budget) &&
+  assign upd_pair = {upd_domain, upd_bank};
+  assign upd_budget = i_budget[upd_domain];
+  assign reach      = upd_valid && (upd_budget != '0) && (upd_count >= upd_budget) &&
                       !at_budget_r[upd_pair] && !i_interval_start;
 
   always_comb begin
@@ -110,8 +89,8 @@ module hz_prac_budget
         dom_at_budget_r[d] <= |at_budget_nxt[d*NUM_BANKS+:NUM_BANKS];
       end
       set_valid_r  <= reach;
-      set_domain_r <= upd_domain_r;
-      set_bank_r   <= upd_bank_r;
+      set_domain_r <= upd_domain;
+      set_bank_r   <= upd_bank;
     end
   end
 
@@ -137,7 +116,7 @@ module hz_prac_budget
                                           i_interval_start |=> !o_throttle_set_valid);
   a_set_after_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_throttle_set_valid |-> $past(
-      upd_valid_r
+      upd_valid
   ));
 `endif
 

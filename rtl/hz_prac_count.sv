@@ -18,9 +18,10 @@ module hz_prac_count
     input logic                 i_clear_all,
     input logic [NUM_RANKS-1:0] i_clear_rank,
 
-    // Count after the update, in the cycle it is written (two cycles after
-    // the activation). The write belongs to the period in force in that
-    // cycle, so a restart in the same cycle counts it in the new period.
+    // Count after the update, one cycle after it is written (three cycles
+    // after the activation). The write belongs to the period in force in its
+    // cycle, so a restart in the same cycle counts it in the new period, and
+    // the caller compares the count against the limit applied there.
     output logic                    o_upd_valid,
     output domain_t                 o_upd_domain,
     output bank_idx_t               o_upd_bank,
@@ -137,10 +138,34 @@ module hz_prac_count
     end
   end
 
-  assign o_upd_valid  = s2_valid_r;
-  assign o_upd_domain = s2_domain_r;
-  assign o_upd_bank   = s2_bank_r;
-  assign o_upd_count  = new_count;
+  // ===========================================================================
+  // Stage 3: count register for the caller's compare
+  // ===========================================================================
+  logic                    s3_valid_r;
+  domain_t                 s3_domain_r;
+  bank_idx_t               s3_bank_r;
+  logic      [COUNT_W-1:0] s3_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_valid_r <= 1'b0;
+    end else begin
+      s3_valid_r <= s2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_valid_r) begin
+      s3_domain_r <= s2_domain_r;
+      s3_bank_r   <= s2_bank_r;
+      s3_count_r  <= new_count;
+    end
+  end
+
+  assign o_upd_valid  = s3_valid_r;
+  assign o_upd_domain = s3_domain_r;
+  assign o_upd_bank   = s3_bank_r;
+  assign o_upd_count  = s3_count_r;
 
   // ===========================================================================
   // Assertions

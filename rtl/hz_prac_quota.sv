@@ -46,11 +46,13 @@ module hz_prac_quota
   // ===========================================================================
   // Counts for the current period of each rank
   // ===========================================================================
-  logic                    write_valid;
-  domain_t                 write_domain;
-  bank_idx_t               write_bank;
-  logic      [COUNT_W-1:0] write_count;
+  logic                    upd_valid;
+  domain_t                 upd_domain;
+  bank_idx_t               upd_bank;
+  logic      [COUNT_W-1:0] upd_count;
 
+  // Counts are compared one cycle after their write, against the quota the
+  // rank took at the start of the period of that write
   hz_prac_count u_count (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -59,34 +61,11 @@ module hz_prac_quota
       .i_act_bank  (i_act_bank),
       .i_clear_all (1'b0),
       .i_clear_rank(restart),
-      .o_upd_valid (write_valid),
-      .o_upd_domain(write_domain),
-      .o_upd_bank  (write_bank),
-      .o_upd_count (write_count)
+      .o_upd_valid (upd_valid),
+      .o_upd_domain(upd_domain),
+      .o_upd_bank  (upd_bank),
+      .o_upd_count (upd_count)
   );
-
-  // Compared one cycle after the write, against the quota the rank took at
-  // the start of the period of that write
-  logic                    upd_valid_r;
-  domain_t                 upd_domain_r;
-  bank_idx_t               upd_bank_r;
-  logic      [COUNT_W-1:0] upd_count_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      upd_valid_r <= 1'b0;
-    end else begin
-      upd_valid_r <= write_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (write_valid) begin
-      upd_domain_r <= write_domain;
-      upd_bank_r   <= write_bank;
-      upd_count_r  <= write_count;
-    end
-  end
 
   // ===========================================================================
   // Per-rank period state
@@ -175,10 +154,10 @@ module hz_prac_quota
   domain_t                       set_domain_r;
   bank_idx_t                     set_bank_r;
 
-  assign upd_pair = {upd_domain_r, upd_bank_r};
-  assign upd_rank = upd_bank_r[BANK_W-1];
-  assign reach    = upd_valid_r && on[upd_rank] && !restart[upd_rank] &&
-                    (upd_count_r >= quota_r[upd_rank][upd_domain_r]) && !at_quota_r[upd_pair];
+  assign upd_pair = {upd_domain, upd_bank};
+  assign upd_rank = upd_bank[BANK_W-1];
+  assign reach    = upd_valid && on[upd_rank] && !restart[upd_rank] &&
+                    (upd_count >= quota_r[upd_rank][upd_domain]) && !at_quota_r[upd_pair];
 
   always_comb begin
     at_quota_nxt = at_quota_r;
@@ -203,8 +182,8 @@ module hz_prac_quota
     end else begin
       at_quota_r   <= at_quota_nxt;
       set_valid_r  <= reach;
-      set_domain_r <= upd_domain_r;
-      set_bank_r   <= upd_bank_r;
+      set_domain_r <= upd_domain;
+      set_bank_r   <= upd_bank;
     end
   end
 
