@@ -10,9 +10,11 @@ VERILATOR  ?= verilator
 CORES      := $(shell nproc)
 PAR        ?= $(shell echo $$(( $(CORES) > 4 ? 4 : ($(CORES) > 1 ? $(CORES) / 2 : 1) )))
 JOBS       ?= $(shell echo $$(( $(CORES) / $(PAR) > 0 ? $(CORES) / $(PAR) : 1 )))
+# The top-level build outlasts the unit builds, so it takes every core
+TOP_JOBS   ?= $(CORES)
 
 VFLAGS     := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-              --x-assign unique --x-initial unique -j $(JOBS) \
+              --x-assign unique --x-initial unique \
               -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 
 # The test binaries carry line, branch and cover-point coverage, so that one
@@ -79,7 +81,7 @@ test-unit: $(addprefix unit-,$(UNITS))
 
 unit-%:
 	mkdir -p $(BUILD)/unit/$* $(BUILD)/results $(HZ_COV_DIR)
-	$(VERILATOR) $(VFLAGS) $(call unit_cov,$*) -Mdir $(BUILD)/unit/$*/obj -f $(RTL_F) \
+	$(VERILATOR) $(VFLAGS) -j $(JOBS) $(call unit_cov,$*) -Mdir $(BUILD)/unit/$*/obj -f $(RTL_F) \
 	  -f dv/unit/$*/tb.f --top-module tb_$* -o tb_$* > $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit/$*/build.log; echo "FAIL unit_$*_build" > $(BUILD)/results/unit_$*.txt; exit 1; }
 	cp scripts/cov_run.sh $(BUILD)/unit/$*/obj/tb_$*.run
@@ -91,7 +93,7 @@ test-top: top-bin
 
 top-bin:
 	mkdir -p $(BUILD)/top $(BUILD)/results
-	$(VERILATOR) $(VFLAGS) $(COV_FLAGS) -Mdir $(BUILD)/top/obj -f $(RTL_F) -f dv/tb/tb.f -f dv/cov/hz_cov.f \
+	$(VERILATOR) $(VFLAGS) -j $(TOP_JOBS) $(COV_FLAGS) -Mdir $(BUILD)/top/obj -f $(RTL_F) -f dv/tb/tb.f -f dv/cov/hz_cov.f \
 	  --top-module tb_top -o tb_top > $(BUILD)/top/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/top/build.log; echo "FAIL top_build" > $(BUILD)/results/top.txt; exit 1; }
 	cp scripts/cov_run.sh $(BUILD)/top/obj/tb_top.run
