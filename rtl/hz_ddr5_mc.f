@@ -40,6 +40,7 @@ rtl/hz_refresh_seq.sv
 rtl/hz_refresh.sv
 rtl/hz_prac_abo.sv
 rtl/hz_prac_count.sv
+rtl/hz_prac_limit.sv
 rtl/hz_prac_budget.sv
 rtl/hz_prac_hh.sv
 rtl/hz_prac_attr.sv

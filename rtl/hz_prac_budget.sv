@@ -52,72 +52,51 @@ module hz_prac_budget
   // ===========================================================================
   // At-budget vector and throttle
   // ===========================================================================
-  logic      [        PAIRS-1:0] at_budget_r;
-  logic      [        PAIRS-1:0] at_budget_nxt;
-  logic      [  NUM_DOMAINS-1:0] dom_at_budget_r;
-  logic      [$clog2(PAIRS)-1:0] upd_pair;
-  logic      [     BUDGET_W-1:0] upd_budget;
-  logic                          reach;
-  logic                          set_valid_r;
-  domain_t                       set_domain_r;
-  bank_idx_t                     set_bank_r;
+  logic [      PAIRS-1:0] at_budget_nxt;
+  logic [NUM_DOMAINS-1:0] dom_at_budget_r;
+  logic [   BUDGET_W-1:0] upd_budget;
 
-  assign upd_pair = {upd_domain, upd_bank};
   assign upd_budget = i_budget[upd_domain];
-  assign reach      = upd_valid && (upd_budget != '0) && (upd_count >= upd_budget) &&
-                      !at_budget_r[upd_pair] && !i_interval_start;
 
-  always_comb begin
-    at_budget_nxt = at_budget_r;
-    if (i_interval_start) begin
-      at_budget_nxt = '0;
-    end else if (reach) begin
-      at_budget_nxt[upd_pair] = 1'b1;
-    end
-  end
+  hz_prac_limit u_limit (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_upd_valid (upd_valid),
+      .i_upd_domain(upd_domain),
+      .i_upd_bank  (upd_bank),
+      .i_upd_count (upd_count),
+      .i_limit     (upd_budget),
+      .i_limit_on  (upd_budget != '0),
+      .i_clear_rank({NUM_RANKS{i_interval_start}}),
+      .o_at        (o_at_budget),
+      .o_at_nxt    (at_budget_nxt),
+      .o_set_valid (o_throttle_set_valid),
+      .o_set_domain(o_throttle_set_domain),
+      .o_set_bank  (o_throttle_set_bank)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      at_budget_r     <= '0;
       dom_at_budget_r <= '0;
-      set_valid_r     <= 1'b0;
-      set_domain_r    <= '0;
-      set_bank_r      <= '0;
     end else begin
-      at_budget_r <= at_budget_nxt;
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         dom_at_budget_r[d] <= |at_budget_nxt[d*NUM_BANKS+:NUM_BANKS];
       end
-      set_valid_r  <= reach;
-      set_domain_r <= upd_domain;
-      set_bank_r   <= upd_bank;
     end
   end
 
-  assign o_at_budget           = at_budget_r;
-  assign o_dom_at_budget       = dom_at_budget_r;
-  assign o_throttle_set_valid  = set_valid_r;
-  assign o_throttle_set_domain = set_domain_r;
-  assign o_throttle_set_bank   = set_bank_r;
+  assign o_dom_at_budget = dom_at_budget_r;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_set_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_throttle_set_valid |-> o_at_budget[{
-    o_throttle_set_domain, o_throttle_set_bank
-  }]);
   a_clear_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                          i_interval_start |=> (o_at_budget == '0));
   a_no_set_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                           i_interval_start |=> !o_throttle_set_valid);
-  a_set_after_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_throttle_set_valid |-> $past(
-      upd_valid
-  ));
 `endif
 
 endmodule

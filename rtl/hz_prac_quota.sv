@@ -145,47 +145,33 @@ module hz_prac_quota
   // ===========================================================================
   // At-quota vector
   // ===========================================================================
-  logic      [        PAIRS-1:0] at_quota_r;
-  logic      [        PAIRS-1:0] at_quota_nxt;
-  logic      [$clog2(PAIRS)-1:0] upd_pair;
-  logic      [       RANK_W-1:0] upd_rank;
-  logic                          reach;
-  logic                          set_valid_r;
-  domain_t                       set_domain_r;
-  bank_idx_t                     set_bank_r;
+  logic      [    PAIRS-1:0] at_quota_r;
+  logic      [    PAIRS-1:0] unused_at_nxt;
+  logic      [NUM_RANKS-1:0] quota_reset;
+  logic      [   RANK_W-1:0] upd_rank;
+  logic                      set_valid_r;
+  domain_t                   set_domain_r;
+  bank_idx_t                 set_bank_r;
 
-  assign upd_pair = {upd_domain, upd_bank};
-  assign upd_rank = upd_bank[BANK_W-1];
-  assign reach    = upd_valid && on[upd_rank] && !restart[upd_rank] &&
-                    (upd_count >= quota_r[upd_rank][upd_domain]) && !at_quota_r[upd_pair];
+  assign upd_rank    = upd_bank[BANK_W-1];
+  assign quota_reset = restart | {NUM_RANKS{!i_periodic}};
 
-  always_comb begin
-    at_quota_nxt = at_quota_r;
-    for (int d = 0; d < NUM_DOMAINS; d++) begin
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        if (restart[r] || !i_periodic) begin
-          at_quota_nxt[d*NUM_BANKS+r*BANKS_PER_RANK+:BANKS_PER_RANK] = '0;
-        end
-      end
-    end
-    if (reach) begin
-      at_quota_nxt[upd_pair] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      at_quota_r   <= '0;
-      set_valid_r  <= 1'b0;
-      set_domain_r <= '0;
-      set_bank_r   <= '0;
-    end else begin
-      at_quota_r   <= at_quota_nxt;
-      set_valid_r  <= reach;
-      set_domain_r <= upd_domain;
-      set_bank_r   <= upd_bank;
-    end
-  end
+  hz_prac_limit u_limit (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_upd_valid (upd_valid),
+      .i_upd_domain(upd_domain),
+      .i_upd_bank  (upd_bank),
+      .i_upd_count (upd_count),
+      .i_limit     (quota_r[upd_rank][upd_domain]),
+      .i_limit_on  (on[upd_rank]),
+      .i_clear_rank(quota_reset),
+      .o_at        (at_quota_r),
+      .o_at_nxt    (unused_at_nxt),
+      .o_set_valid (set_valid_r),
+      .o_set_domain(set_domain_r),
+      .o_set_bank  (set_bank_r)
+  );
 
   // ===========================================================================
   // Outputs
