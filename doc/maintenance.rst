@@ -434,7 +434,10 @@ than tRAS, so a read never meets a write in flight to its bank. Assertions in
 4.3 Activation budgets
 ----------------------
 
-Counts for the 1024 (domain, bank) pairs sit in a 128 x 64 ``hz_ram_1r1w``. A
+Counts for the 1024 (domain, bank) pairs sit in a 128 x 64 ``hz_ram_1r1w``
+inside ``hz_prac_count``, and the flags of the pairs at their limit and the set
+pulse come from ``hz_prac_limit``. ``hz_prac_quota`` uses the same two modules
+for the periodic quotas (section 6.3). A
 word holds the eight counts of one bank for the eight domains that share domain
 bit 3, so word index = {domain[3], bank} and lane = domain[2:0]. Valid bits per
 pair live in flops and are cleared at ``i_interval_start``. Each ACT is a
@@ -585,6 +588,24 @@ holds cycle t + 2. At each start the rank also takes, for the new period:
 * the period number, which is the number of starts since enable (the period
   that begins at enable is period 0), modulo the live ROT_LEN.
 
+Period 0 of a rank runs from e to the rank's first start, which is in
+e + P for rank 0 and in e + floor(P / 2) for rank 1, and its number is 0 for
+every ROT_LEN. While ENABLE is 0 every cycle is a start, and an apply copies
+the shadow registers in the next cycle, so a mode, quota, phase or rotation
+length applied before ENABLE is set is in force from cycle e. With periodic
+mode applied in this way, quota rules hold in period 0 of both ranks, every
+count starts at zero in cycle e, and only the domains whose PHASE is 0 may
+activate until the rank's first start.
+
+A setting applied at an interval boundary b is live at the units from cycle
+b + 1. A start of rank r in cycle b + 1 or later takes it, and a start in
+cycle b or earlier keeps the previous setting to the end of its period. An
+apply whose boundary is one cycle before a start of rank r therefore switches
+quota rules on for that rank from the start, while an apply whose boundary is
+the start cycle itself waits for the next start. The slot of a start takes
+its mode from the first cycle of its quiet window (section 6.1.1), so after a
+switch to periodic mode at such a start that slot carries no RFMab.
+
 A domain is off phase in the rank when its PHASE differs from that number.
 The unit keeps the period number modulo every length from 1 to 8, one 3-bit
 counter each, so a new ROT_LEN gives the period number since enable modulo the
@@ -622,6 +643,13 @@ periodic grid no ACT reaches a rank between its quiet window and the end of
 tRFM after the slot, so the two-cycle offset of the counts never splits a
 burst of ACTs between two periods.
 
+The ACT stop of a quiet window is a block of the whole rank at a cycle fixed
+by the grid, the same for every domain. ACTs of any domain reach the bus up to
+cycle S - Q of the slot in cycle S, and none from S - Q + 1 to the slot. An ACT
+that one domain places in cycle S - Q or next to it moves neither the stop nor
+the PREA nor the slot. It can delay the ACT of another domain only through the
+bank and bus timing of that cycle.
+
 ``o_dom_at_budget`` carries budget state only. At the reset quota of 1 a
 domain reaches its quota in some bank with its first ACT of each period, and
 with a rotation length above 1 it is off phase in one rank for most of the
@@ -635,8 +663,19 @@ covers quota and phase throttling.
 QUOTA of the enabled domains whose PHASE is p, four domains per partial sum in
 the first stage and the totals and the compare against ACT_CAP in the second.
 ``o_evt_quota_over`` is high in every cycle whose live setting of two cycles
-before has a phase over a nonzero ACT_CAP, so STATUS QUOTA_OVER is set four
-cycles after an apply or a PRD_CFG write that leads to such a setting.
+before has a phase over a nonzero ACT_CAP. ``hz_csr`` registers it into STATUS
+QUOTA_OVER one cycle later, and an APB read returns the register as it is in
+the setup phase. The following table gives the first read that returns the
+bit for each way of reaching such a setting.
+
+=====================================================  ===========================
+Setting reached by                                     First read, setup phase
+=====================================================  ===========================
+Apply at the interval boundary b (ENABLE set)          b + 4
+APPLY write with its access phase in cycle w           w + 5
+(ENABLE clear)
+PRD_CFG write with its access phase in cycle w         w + 4
+=====================================================  ===========================
 
 6.4 ALERT and mode changes
 --------------------------
@@ -695,6 +734,17 @@ once, so the first RFM of each rank follows the request within the bound of
 section 3.2, and the scheduled command of that window issues late. The
 conversion of the hold into a demand episode belongs to ``hz_prac``.
 
+The activation cap count of a bank (section 6.2) runs in both modes and
+restarts only at an RFMab of its rank, demand RFMs included, so a mode change
+neither clears it nor starts it. When periodic mode is live from cycle x, a
+closed bank whose count since the last RFMab of its rank has reached the cap
+is blocked from x + 1, and no ACT reaches it on the bus from x + 4 until that
+rank's next RFMab. Because ACTs to one bank are tRC apart, at most one ACT per
+bank can reach the bus in cycles x to x + 3 beyond the cap. The first slot
+after the switch may carry no RFMab (section 6.3), so such a bank can stay
+blocked for up to two periods. When demand mode is live from cycle x the cap
+no longer applies, and the blocks it set are released in x + 1.
+
 7 Configuration
 ===============
 
@@ -731,9 +781,8 @@ tRFC1, tRFCsb, tRREFD (REFsb to REFsb and to ACT) and tRFM. The traffic stub of
 fourth cycle after it is on the bus, as the scheduler does. Every run also
 carries the assertions of the units, ``a_rank_alert_bound`` included. The
 results below were taken with seeds 1 and 2 (``make unit-hz_refresh``, ``make
-unit-hz_prac``), all passing. The ``hz_refresh`` tests were last run after the
-opened-row and quiet-window rules were added, and the ``hz_prac`` tests (the
-last three rows), whose testbench does not contain ``hz_refresh``, before.
+unit-hz_prac``) on the RTL of this revision, all passing. The testbench of
+``hz_prac`` does not contain ``hz_refresh``.
 
 =========================  ===================================================================
 Test                       Checks
@@ -762,6 +811,12 @@ t_open_drain_alert         The same with random ALERTs, the RFM skips the wait
 t_sb_rfm4                  Same-bank, four RFMs per episode, random ALERTs, debt within P + 1
 t_quiet_stages             One ACT per window from 3 cycles before to 3 after the ACT stop,
                            every ACT before the stop served, PREA at S - L, RFM on the grid
+t_quiet_domains            Two ACTs of different domains one cycle apart in every window,
+                           swept across the ACT stop, no rank block before S - Q + 1 and
+                           no ACT after S - Q, PREA at S - L, RFM on the grid
+t_cap_switch               Six mode changes at boundaries under ACT-heavy traffic, no ACT
+                           over the cap from x + 4 with the counts of demand mode carried,
+                           ACTs over the cap in demand mode
 t_switch_late              Demand episode in force at the switch to periodic, one late slot
 t_switch_demand            RFM request injected at the switch to demand in a quiet window, bound
 t_budget_word(_short)      One domain activating all 64 banks back to back, budgets exact
@@ -782,6 +837,13 @@ t_quota                    Random ACTs of four domains on eight banks with quota
                            rotation length, cap and enable changes in mid-traffic, mode
                            changes and one disable; every quota output and the over flag
                            checked in every cycle against a model of section 6.3
+t_quota_enable             Periodic mode live before enable, the phase of both ranks
+                           checked in every cycle of periods 0 to 2, quota reached in
+                           period 0, then disable and enable again
+t_quota_edge               Periodic mode live in a start cycle of rank 0 and one cycle
+                           after one, demand mode ending quota rules at once, over flag
+                           two cycles after a quota change in both directions, quota
+                           change in a start cycle, with the model of ``t_quota``
 =========================  ===================================================================
 
 9 Limitations

@@ -3,7 +3,7 @@
 set -u
 BIN=$1
 OUT=$2
-TESTS="t_budget_word t_budget_short t_budget_edge t_attr t_attr_periodic t_grid t_quota t_attr_warmup t_evt_timing t_mode_demand t_mode_periodic"
+TESTS="t_budget_word t_budget_short t_budget_edge t_attr t_attr_periodic t_grid t_quota t_quota_enable t_quota_edge t_attr_warmup t_evt_timing t_mode_demand t_mode_periodic"
 SEEDS="1 2"
 LOGDIR=$(dirname "$OUT")/hz_prac_logs
 mkdir -p "$LOGDIR"

@@ -407,6 +407,8 @@ module tb_hz_prac;
   int           q_overs;
   int           q_off_seen;
   int           q_cfg_changes;
+  bit           q_directed;
+  int           q_edge_cases;
   int           q_banks       [        8];
   int           q_doms        [        4];
 
@@ -981,6 +983,119 @@ module tb_hz_prac;
       fail($sformatf("second stall charged to %p, expected 12", stall_domains));
   endtask
 
+  // Number of rank r's period that holds cycle c, for ENABLE set from cycle e
+  function automatic int period_number(int r, longint c, longint e, longint p);
+    if (c < e) return 0;
+    if (r == 0) return int'((c - e) / p);
+    if (c < e + p / 2) return 0;
+    return int'((c - e - p / 2) / p) + 1;
+  endfunction
+
+  // Off-phase bits of one rank against the period number, where the
+  // period is under quota rules
+  task automatic expect_phase(int r, int number, bit active, string what);
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      bit off_exp;
+      off_exp = active && (int'(dom_cfg[d].prd_phase) != number % int'(ctrl.prd_rot_len));
+      if (off_phase[r*NUM_DOMAINS+d] !== off_exp) begin
+        fail($sformatf("%s: off_phase rank %0d domain %0d %0b, expected %0b in period %0d", what,
+                       r, d, off_phase[r*NUM_DOMAINS+d], off_exp, number));
+        break;
+      end
+    end
+  endtask
+
+  // Periodic mode live before ENABLE: period 0 of both ranks begins at
+  // enable, under quota rules, with phase number 0
+  task automatic run_quota_enable();
+    longint e;
+    longint p;
+    int     sets_before;
+    p = ctrl.prd_period;
+    for (int run = 0; run < 2; run++) begin
+      e = cyc;
+      sets_before = q_sets;
+      while (cyc < e + 3 * p) begin
+        @(negedge clk);
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          expect_phase(r, period_number(r, (cyc > e) ? cyc - 1 : e, e, p), 1'b1, "enable");
+        end
+      end
+      if (q_sets == sets_before) fail("no pair reached its quota after enable");
+      q_edge_cases++;
+
+      // Disable, then enable again: the grid and the period numbers restart
+      ctrl.enable = 1'b0;
+      repeat (13) @(negedge clk);
+      ctrl.enable = 1'b1;
+    end
+  endtask
+
+  // Applies that fall on a start of rank 0 or one cycle after it, and the
+  // cycle of the over-cap flag after a quota change
+  task automatic run_quota_edge();
+    longint e;
+    longint p;
+    longint at;
+    e = cyc;
+    p = ctrl.prd_period;
+
+    // Periodic mode live in the start cycle of rank 0 period 2: quota rules
+    // from that start on rank 0, from its next start on rank 1
+    wait (cyc == e + 2 * p);
+    @(negedge clk);
+    ctrl.periodic = 1'b1;
+    while (cyc < e + 3 * p) begin
+      @(negedge clk);
+      expect_phase(0, 2, 1'b1, "apply at the start");
+      expect_phase(1, period_number(1, cyc - 1, e, p), cyc > e + 2 * p + p / 2, "apply at the start");
+    end
+    q_edge_cases++;
+
+    // Demand mode ends the quota rules at once
+    wait (cyc == e + 4 * p + 50);
+    @(negedge clk);
+    ctrl.periodic = 1'b0;
+    @(negedge clk);
+    expect_phase(0, 0, 1'b0, "demand");
+    expect_phase(1, 0, 1'b0, "demand");
+
+    // Periodic mode live one cycle after the start of rank 0 period 6: rank 0
+    // waits for period 7
+    wait (cyc == e + 6 * p + 1);
+    @(negedge clk);
+    ctrl.periodic = 1'b1;
+    while (cyc < e + 7 * p + 20) begin
+      @(negedge clk);
+      expect_phase(0, period_number(0, cyc - 1, e, p), cyc > e + 7 * p, "apply after the start");
+    end
+    q_edge_cases++;
+
+    // Over-cap flag two cycles after the setting, in both directions
+    at = e + 8 * p + 37;
+    wait (cyc == at);
+    @(negedge clk);
+    dom_cfg[0].prd_quota = 8'(int'(ctrl.prd_act_cap) + 1);
+    @(negedge clk);
+    if (evt_quota_over !== 1'b0) fail("quota over one cycle after the setting");
+    @(negedge clk);
+    if (evt_quota_over !== 1'b1) fail("quota over not set two cycles after the setting");
+    repeat (10) @(negedge clk);
+    dom_cfg[0].prd_quota = 8'd1;
+    @(negedge clk);
+    if (evt_quota_over !== 1'b1) fail("quota over cleared one cycle after the setting");
+    @(negedge clk);
+    if (evt_quota_over !== 1'b0) fail("quota over still set two cycles after the setting");
+    q_edge_cases++;
+
+    // Quota change live in the start cycle of rank 0 period 9, checked by the
+    // model against the counts of that period
+    wait (cyc == e + 9 * p);
+    @(negedge clk);
+    for (int d = 0; d < NUM_DOMAINS; d++) dom_cfg[d].prd_quota = 8'd2;
+    q_edge_cases++;
+  endtask
+
   // ===========================================================================
   // Test control
   // ===========================================================================
@@ -1087,6 +1202,8 @@ module tb_hz_prac;
     q_overs       = 0;
     q_off_seen    = 0;
     q_cfg_changes = 0;
+    q_directed    = 1'b0;
+    q_edge_cases  = 0;
 
     case (test_name)
       "t_budget_word": begin
@@ -1120,6 +1237,25 @@ module tb_hz_prac;
         q_banks[0] = $urandom_range(0, BANKS_PER_RANK - 1);
         q_banks[1] = $urandom_range(BANKS_PER_RANK, NUM_BANKS - 1);
         for (int i = 0; i < 4; i++) q_doms[i] = $urandom_range(0, NUM_DOMAINS - 1);
+      end
+      "t_quota_enable", "t_quota_edge": begin
+        mode             = 4;
+        q_directed       = 1'b1;
+        ctrl.periodic    = (test_name == "t_quota_enable");
+        ctrl.prd_period  = 16'd200;
+        ctrl.prd_rot_len = 4'd2;
+        ctrl.prd_act_cap = 8'd16;
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+          dom_cfg[d].budget    = 8'd0;
+          dom_cfg[d].prd_quota = 8'd1;
+          dom_cfg[d].prd_phase = 3'(d % 2);
+        end
+        for (int i = 0; i < 8; i++) q_banks[i] = $urandom_range(0, NUM_BANKS - 1);
+        q_banks[0] = $urandom_range(0, BANKS_PER_RANK - 1);
+        q_banks[1] = $urandom_range(BANKS_PER_RANK, NUM_BANKS - 1);
+        for (int i = 0; i < 4; i++) q_doms[i] = $urandom_range(0, NUM_DOMAINS - 1);
+        q_doms[0] = 2 * $urandom_range(0, NUM_DOMAINS / 2 - 1);
+        end_cycle = 3000;
       end
       "t_attr": begin
         mode = 1;
@@ -1166,7 +1302,10 @@ module tb_hz_prac;
     @(negedge clk);
     ctrl.enable = 1'b1;
 
-    if (mode == 4) begin
+    if (mode == 4 && q_directed) begin
+      if (test_name == "t_quota_enable") run_quota_enable();
+      else run_quota_edge();
+    end else if (mode == 4) begin
       // Live quota, phase, rotation and cap changes in mid-traffic, mode
       // changes and one disable, all at random cycles
       while (cyc < 19000) begin
@@ -1214,7 +1353,12 @@ module tb_hz_prac;
       if (throttle_due.size() != 0) fail($sformatf("%0d throttles missing", throttle_due.size()));
       if (throttle_seen < 50) fail($sformatf("only %0d throttles", throttle_seen));
     end
-    if (mode == 4) begin
+    if (mode == 4 && q_directed) begin
+      $display("INFO %s: sets %0d clears %0d over %0d off-phase %0d cases %0d", test_name, q_sets,
+               q_clears, q_overs, q_off_seen, q_edge_cases);
+      if (q_edge_cases != ((test_name == "t_quota_enable") ? 2 : 4) || q_sets < 10)
+        fail("quota test did not reach its cases");
+    end else if (mode == 4) begin
       $display("INFO t_quota: sets %0d clears %0d over %0d off-phase %0d changes %0d", q_sets,
                q_clears, q_overs, q_off_seen, q_cfg_changes);
       if (q_sets < 50 || q_clears < 100 || q_overs == 0 || q_off_seen == 0 || q_cfg_changes < 15)

@@ -142,6 +142,8 @@ module tb_hz_refresh;
   int stall_bank;  // bank whose opened row never gets a column (a write in read mode)
   bit drain_check;  // no unforced refresh closes a row before its column
   bit probe_on;  // ACTs placed around the quiet-window activation stop of rank 0
+  bit probe_pair;  // a second probe ACT of another domain one cycle after the first
+  int cap_flips;  // mode changes at the interval boundaries from the second one on
   int switch_mode;  // 1 demand to periodic with an episode in force, 2 periodic to demand
   int late_allowed;  // scheduled commands that may issue late
 
@@ -388,11 +390,21 @@ module tb_hz_refresh;
   longint                 probe_target;
   longint                 probe_stop;
   longint                 probe_slot;
+  longint                 last_probe_at;
   int                     probe_next;
   int                     probe_bank;
   int                     probe_planned;
   int                     probe_round;
   int                     probe_acts       [        2];
+  int                     probe_bank2;
+  int                     probe_dom        [        2];
+  int                     probe_acts2      [        2];
+  int                     probe_split;
+  int                     probe_early;
+  longint                 periodic_from;
+  bit                     periodic_prev;
+  int                     cap_carried;
+  int                     cap_demand_over;
   int                     prea_checked;
   int                     late_used;
   longint                 inject_at;
@@ -442,7 +454,34 @@ module tb_hz_refresh;
             ) == "")) begin
           probe_next = b + 1;
           probe_bank = b;
-          return make_slot(CMD_ACT, 0, b / BANKS_PER_BG, b % BANKS_PER_BG, ROW_PHASE);
+          last_probe_at = u;
+          s = make_slot(CMD_ACT, 0, b / BANKS_PER_BG, b % BANKS_PER_BG, ROW_PHASE);
+          s.trace.domain = domain_t'(probe_dom[0]);
+          return s;
+        end
+      end
+      if (probe_pair && act_block_prev[0] && u <= probe_stop) begin
+        probe_early++;
+      end
+    end
+    if (probe_pair && u == probe_target + 1) begin
+      if (act_block_prev[0] && u <= probe_stop) begin
+        probe_early++;
+      end
+      if (act_block_prev[0] && u == probe_stop + 1 && last_probe_at == probe_target) begin
+        probe_split++;
+      end
+      for (int k = 0; k < BANKS_PER_RANK; k++) begin
+        int b;
+        b = (probe_next + 3 * BANKS_PER_BG + k) % BANKS_PER_RANK;
+        if (b / BANKS_PER_BG == probe_bank / BANKS_PER_BG) continue;
+        if (!act_block_prev[0] && !act_stop_prev && !bank_block_prev[b] && (proj_model.legal(
+                CMD_ACT, 0, b / BANKS_PER_BG, b % BANKS_PER_BG, 8 * u + ROW_PHASE
+            ) == "")) begin
+          probe_bank2 = b;
+          s = make_slot(CMD_ACT, 0, b / BANKS_PER_BG, b % BANKS_PER_BG, ROW_PHASE);
+          s.trace.domain = domain_t'(probe_dom[1]);
+          return s;
         end
       end
     end
@@ -545,14 +584,27 @@ module tb_hz_refresh;
         if (cyc > probe_stop)
           fail($sformatf("ACT on rank 0 %0d cycles after the stop", cyc - probe_stop));
       end
+      if (probe_pair && s.cmd == CMD_ACT && r == 0 && int'(slot_bank(
+              s
+          )) == probe_bank2 && cyc == probe_target + 1) begin
+        probe_acts2[(cyc<=probe_stop)?0 : 1]++;
+        if (int'(s.trace.domain) != probe_dom[1]) fail("second probe ACT lost its domain");
+        if (cyc > probe_stop)
+          fail($sformatf("ACT of domain %0d on rank 0 %0d cycles after the stop", probe_dom[1],
+                         cyc - probe_stop));
+      end
       if (s.cmd == CMD_ACT) begin
         int b;
         b = int'(slot_bank(s));
         cap_count[b]++;
-        if (ctrl.periodic && periodic_since >= 0 && cyc > periodic_since + 4 &&
+        // Cap from x + 4, x being the first cycle of periodic mode
+        if (ctrl.periodic && periodic_prev && cyc >= periodic_from + 4 &&
             ctrl.prd_act_cap != 0 &&
             cap_count[b] > int'(ctrl.prd_act_cap)) begin
           fail($sformatf("bank %0d activated %0d times between scheduled RFMs", b, cap_count[b]));
+        end
+        if (!ctrl.periodic && periodic_since >= 0 && cap_count[b] > int'(ctrl.prd_act_cap)) begin
+          cap_demand_over++;
         end
       end
       return;
@@ -908,10 +960,13 @@ module tb_hz_refresh;
       end
       if (evt_alert_periodic) prd_alerts++;
       if (ctrl.periodic && periodic_since < 0) periodic_since = cyc;
+      if (ctrl.periodic && !periodic_prev) periodic_from = cyc;
+      periodic_prev = ctrl.periodic;
       if (enable_cycle >= 0 && cyc == next_tick) begin
         next_tick += timing.t_refi;
         ticks++;
         if (ticks == periodic_at_tick) switch_req = 1'b1;
+        if (cap_flips > 0 && ticks >= 2 && ticks < 2 + cap_flips) switch_req = 1'b1;
         if (debt_live) begin
           for (int r = 0; r < NUM_RANKS; r++) debt[r]++;
         end
@@ -969,6 +1024,8 @@ module tb_hz_refresh;
         probe_stop   = slot - ctrl.prd_quiet;
         probe_target = probe_stop + (probe_round % 7) - 3;
         probe_round++;
+        probe_dom[0] = $urandom_range(0, NUM_DOMAINS - 1);
+        probe_dom[1] = (probe_dom[0] + $urandom_range(1, NUM_DOMAINS - 1)) % NUM_DOMAINS;
       end
 
       // Mode changes with an episode in force
@@ -1103,6 +1160,8 @@ module tb_hz_refresh;
     stall_bank         = -1;
     drain_check        = 1'b0;
     probe_on           = 1'b0;
+    probe_pair         = 1'b0;
+    cap_flips          = 0;
     switch_mode        = 0;
     late_allowed       = 0;
 
@@ -1309,6 +1368,22 @@ module tb_hz_refresh;
         pre_percent    = 50;
         run_cycles     = 40000;
       end
+      "t_quiet_domains": begin
+        ctrl.periodic  = 1'b1;
+        ref_enable_at  = 1 << 30;
+        prd_check      = 1'b1;
+        probe_on       = 1'b1;
+        probe_pair     = 1'b1;
+        col_first      = 1'b1;
+        pre_percent    = 50;
+        run_cycles     = 40000;
+      end
+      "t_cap_switch": begin
+        cap_flips     = 6;
+        ref_enable_at = 1 << 30;
+        pre_percent   = 60;
+        run_cycles    = 12000;
+      end
       "t_switch_late": begin
         prd_check        = 1'b1;
         periodic_at_tick = 4;
@@ -1373,6 +1448,16 @@ module tb_hz_refresh;
     probe_planned    = 0;
     probe_round      = 0;
     probe_acts       = '{0, 0};
+    probe_bank2      = -1;
+    probe_dom        = '{0, 1};
+    probe_acts2      = '{0, 0};
+    probe_split      = 0;
+    probe_early      = 0;
+    last_probe_at    = -1;
+    periodic_from    = -1;
+    periodic_prev    = 1'b0;
+    cap_carried      = 0;
+    cap_demand_over  = 0;
     prea_checked     = 0;
     late_used        = 0;
     inject_at        = -1;
@@ -1430,6 +1515,25 @@ module tb_hz_refresh;
     @(negedge clk);
     ctrl.enable = 1'b1;
     for (int r = 0; r < NUM_RANKS; r++) rank_pending[r] = traffic_on[r];
+
+    // Mode changes at boundaries, with the cap count carried across them
+    fork
+      for (int i = 0; i < cap_flips; i++) begin
+        wait (switch_req || cyc >= run_cycles);
+        if (cyc >= run_cycles) break;
+        @(negedge clk);
+        switch_req    = 1'b0;
+        ctrl.periodic = !ctrl.periodic;
+        if (ctrl.periodic) begin
+          for (int b = 0; b < NUM_BANKS; b++) begin
+            if (cap_count[b] >= int'(ctrl.prd_act_cap)) begin
+              cap_carried++;
+              break;
+            end
+          end
+        end
+      end
+    join_none
 
     wait (cyc == ref_enable_at || cyc == run_cycles);
     @(negedge clk);
@@ -1504,6 +1608,15 @@ module tb_hz_refresh;
       fail($sformatf(
            "%0d probe ACTs before the stop, %0d PREAs checked", probe_acts[0], prea_checked));
     end
+    if (probe_early != 0) fail($sformatf("rank 0 blocked before the stop in %0d probes", probe_early));
+    if (probe_pair && (probe_acts2[0] < 10 || probe_split < 3)) begin
+      fail($sformatf("%0d second probe ACTs before the stop, %0d pairs split by the stop",
+                     probe_acts2[0], probe_split));
+    end
+    if (cap_flips > 0 && (cap_carried < 2 || cap_demand_over == 0)) begin
+      fail($sformatf("%0d switches to periodic mode carried a count at the cap, %0d ACTs over the cap in demand mode",
+                     cap_carried, cap_demand_over));
+    end
     if (switch_mode == 1 && late_used != 1)
       fail($sformatf("%0d late slots, expected 1", late_used));
     if (switch_mode == 2 && (episodes_checked != 1 || first_rfm[0] < 0 || first_rfm[1] < 0)) begin
@@ -1531,6 +1644,12 @@ module tb_hz_refresh;
           probe_acts[1],
           prea_checked
       );
+    if (probe_pair)
+      $display("INFO %s: second probe ACTs %0d before and %0d after the stop, %0d pairs split",
+               test_name, probe_acts2[0], probe_acts2[1], probe_split);
+    if (cap_flips > 0)
+      $display("INFO %s: %0d switches carried a count at the cap, %0d ACTs over the cap in demand mode",
+               test_name, cap_carried, cap_demand_over);
     if (drain_check)
       $display(
           "INFO %s: %0d columns to opened rows under a refresh hold, %0d forced closes, longest hold %0d",
