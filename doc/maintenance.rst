@@ -91,7 +91,9 @@ A refresh of an urgent rank drains the rank, so the debt stays at or below
 P + 1 within the conditions of section 2.2.
 The limits are taken from the REF register and values above 4 are treated as
 4. When refresh is enabled, each rank owes P units and is urgent until the debt
-reaches zero, because refreshes postponed before a reset are unknown.
+reaches zero, because refreshes postponed before a reset are unknown. The debt
+is kept in periodic mode as well, where each scheduled REFab completes one unit
+and no debt starts a refresh (section 6.1).
 
 The two ranks are never inside a refresh at the same time. A rank may start a
 refresh only when the other rank is in no refresh job and its tRFC1 or tRFCsb
@@ -501,7 +503,12 @@ nCK). When two scheduled commands of one rank collide, the later one issues in
 the first cycle after the earlier one's tRFM or tRFC1, which depends on the grid
 alone. When both ranks have a scheduled command in the same cycle, rank 0 goes
 first and rank 1 follows one cycle later. Postponement and pull-in are off, and
-catch-up refreshes are not issued in periodic mode.
+catch-up refreshes are not issued in periodic mode. The grid issues one REFab
+per rank in every interval, so at every boundary the refresh debt of section 2
+is back at the value it had when periodic mode took effect, and demand mode
+continues from it. The
+debt is restarted at P only when REF_EN is set. Restarting it at each switch to
+demand mode would issue P refreshes ahead of the DRAM's schedule every time.
 
 6.1.1 Quiet window
 ^^^^^^^^^^^^^^^^^^

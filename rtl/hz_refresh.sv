@@ -91,6 +91,7 @@ module hz_refresh
   logic     [     NUM_RANKS-1:0] seq_rfm_arm;
   logic     [     NUM_RANKS-1:0] seq_ready;
   logic     [     NUM_RANKS-1:0] seq_ref_done;
+  logic     [     NUM_RANKS-1:0] seq_slot_ref_done;
   logic     [     NUM_RANKS-1:0] seq_slot_late;
 
   logic     [     NUM_RANKS-1:0] ref_start;
@@ -157,6 +158,7 @@ module hz_refresh
         .o_ref_hold      (seq_ref_hold[r]),
         .o_ref_defer     (seq_ref_defer[r]),
         .o_ref_done      (seq_ref_done[r]),
+        .o_slot_ref_done (seq_slot_ref_done[r]),
         .o_slot_late     (seq_slot_late[r])
     );
 
@@ -224,7 +226,9 @@ module hz_refresh
       abo_hold_r <= abo_hold_r - 1'b1;
     end
   end
-  assign ref_tick = interval_r && demand_ref;
+  // The debt counts in both modes, so that a switch back to demand mode
+  // continues from what the scheduled refreshes left and owes no catch-up
+  assign ref_tick = interval_r && i_ctrl.ref_enable;
 
   // ===========================================================================
   // Forced-refresh window
@@ -294,8 +298,9 @@ module hz_refresh
   end
 
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_policy
-    assign unit_done[r] = seq_ref_done[r] && (!i_ctrl.ref_same_bank ||
-                                              (sb_next_r[r] == BA_W'(unsigned'(BANKS_PER_BG - 1))));
+    assign unit_done[r] = seq_slot_ref_done[r] ||
+                          (seq_ref_done[r] && (!i_ctrl.ref_same_bank ||
+                                               (sb_next_r[r] == BA_W'(unsigned'(BANKS_PER_BG - 1)))));
     assign urgent[r] = catchup_r[r] || (debt_r[r] >= urgent_level);
     assign want[r]      = demand_ref &&
                           (urgent[r] || (!i_rank_pending[r] && (debt_r[r] > pullin_floor)));
@@ -322,7 +327,7 @@ module hz_refresh
     always_comb begin
       debt_nxt[r]    = debt_r[r];
       catchup_nxt[r] = catchup_r[r];
-      if (demand_ref && !ref_enable_r) begin
+      if (i_ctrl.ref_enable && !ref_enable_r) begin
         debt_nxt[r]    = postpone_limit;
         catchup_nxt[r] = (postpone_limit != '0);
       end else begin
@@ -398,7 +403,7 @@ module hz_refresh
       ref_enable_r <= 1'b0;
       ref_turn_r   <= 1'b0;
     end else begin
-      ref_enable_r <= demand_ref;
+      ref_enable_r <= i_ctrl.ref_enable;
       if (ref_start[0]) begin
         ref_turn_r <= 1'b1;
       end else if (ref_start[1]) begin

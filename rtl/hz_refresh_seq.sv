@@ -57,6 +57,7 @@ module hz_refresh_seq
     output logic                      o_ref_hold,
     output logic                      o_ref_defer,
     output logic                      o_ref_done,
+    output logic                      o_slot_ref_done,
     output logic                      o_slot_late
 );
 
@@ -615,6 +616,7 @@ module hz_refresh_seq
   assign o_ref_hold   = (state_r == SEQ_HOLD) && ((job_r == JOB_REFAB) || (job_r == JOB_REFSB)) &&
                         (ref_timer_r == '0);
   assign o_ref_done = granted_ref && (job_r != JOB_SLOT);
+  assign o_slot_ref_done = granted_slot && (req.cmd == CMD_REFAB);
   assign o_ref_defer  = (state_r == SEQ_HOLD) && ((job_r == JOB_REFAB) || (job_r == JOB_REFSB)) &&
                         (int'(count_r) == HOLD_CYCLES) && (state_nxt == SEQ_IDLE) && !ref_yield &&
                         !(i_ref_abort && !i_ref_force);

@@ -8,7 +8,7 @@ TESTS="t_reset_quiet t_r1_refab t_r1_refsb t_refsb_rrefd t_ref_cadence t_ref_cad
        t_alert_ref_due_sb t_alert_burst t_alert_burst_end t_alert_reset t_alert_bound
        t_alert_bound_sb t_alert_held t_alert_held_sb t_periodic t_periodic_burst t_periodic_alert t_periodic_quiet
        t_periodic_switch t_open_drain t_open_drain_sb t_open_drain_forced t_open_drain_alert
-       t_quiet_stages t_quiet_domains t_cap_switch t_switch_late t_switch_demand t_sb_rfm4"
+       t_quiet_stages t_quiet_domains t_cap_switch t_ref_switch t_switch_late t_switch_demand t_sb_rfm4"
 SEEDS="1 2"
 LOGDIR=$(dirname "$OUT")/hz_refresh_logs
 mkdir -p "$LOGDIR"

@@ -405,6 +405,8 @@ module tb_hz_refresh;
   bit                     periodic_prev;
   int                     cap_carried;
   int                     cap_demand_over;
+  int                     flips_done;
+  int                     debt_low         [NUM_RANKS];
   int                     prea_checked;
   int                     late_used;
   longint                 inject_at;
@@ -1378,6 +1380,11 @@ module tb_hz_refresh;
         pre_percent    = 50;
         run_cycles     = 40000;
       end
+      "t_ref_switch": begin
+        traffic_on[1] = 1'b0;
+        cap_flips     = 6;
+        run_cycles    = 12000;
+      end
       "t_cap_switch": begin
         cap_flips     = 6;
         ref_enable_at = 1 << 30;
@@ -1458,6 +1465,8 @@ module tb_hz_refresh;
     periodic_prev    = 1'b0;
     cap_carried      = 0;
     cap_demand_over  = 0;
+    flips_done       = 0;
+    debt_low         = '{99, 99};
     prea_checked     = 0;
     late_used        = 0;
     inject_at        = -1;
@@ -1524,6 +1533,10 @@ module tb_hz_refresh;
         @(negedge clk);
         switch_req    = 1'b0;
         ctrl.periodic = !ctrl.periodic;
+        flips_done++;
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          if (!ctrl.periodic && debt[r] < debt_low[r]) debt_low[r] = debt[r];
+        end
         if (ctrl.periodic) begin
           for (int b = 0; b < NUM_BANKS; b++) begin
             if (cap_count[b] >= int'(ctrl.prd_act_cap)) begin
@@ -1574,6 +1587,11 @@ module tb_hz_refresh;
       end
       if (act_block != 0 || col_block != 0) fail("blocks still held after the post-reset PREA");
     end
+    // The idle rank is pulled in when demand mode takes effect again
+    if (test_name == "t_ref_switch" && (debt_low[1] > 0 || flips_done != cap_flips)) begin
+      fail($sformatf("%0d mode changes, lowest debt %0d / %0d at a switch to demand mode",
+                     flips_done, debt_low[0], debt_low[1]));
+    end
     if (debt_live) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (ref_units[r] < ticks - 1)
@@ -1613,7 +1631,7 @@ module tb_hz_refresh;
       fail($sformatf("%0d second probe ACTs before the stop, %0d pairs split by the stop",
                      probe_acts2[0], probe_split));
     end
-    if (cap_flips > 0 && (cap_carried < 2 || cap_demand_over == 0)) begin
+    if (test_name == "t_cap_switch" && (cap_carried < 2 || cap_demand_over == 0)) begin
       fail($sformatf("%0d switches to periodic mode carried a count at the cap, %0d ACTs over the cap in demand mode",
                      cap_carried, cap_demand_over));
     end
@@ -1647,7 +1665,10 @@ module tb_hz_refresh;
     if (probe_pair)
       $display("INFO %s: second probe ACTs %0d before and %0d after the stop, %0d pairs split",
                test_name, probe_acts2[0], probe_acts2[1], probe_split);
-    if (cap_flips > 0)
+    if (test_name == "t_ref_switch")
+      $display("INFO %s: %0d mode changes, lowest debt %0d / %0d at a switch to demand mode",
+               test_name, flips_done, debt_low[0], debt_low[1]);
+    if (test_name == "t_cap_switch")
       $display("INFO %s: %0d switches carried a count at the cap, %0d ACTs over the cap in demand mode",
                test_name, cap_carried, cap_demand_over);
     if (drain_check)
