@@ -506,9 +506,9 @@ first and rank 1 follows one cycle later. Postponement and pull-in are off, and
 catch-up refreshes are not issued in periodic mode. The grid issues one REFab
 per rank in every interval, so at every boundary the refresh debt of section 2
 is back at the value it had when periodic mode took effect, and demand mode
-continues from it. The
-debt is restarted at P only when REF_EN is set. Restarting it at each switch to
-demand mode would issue P refreshes ahead of the DRAM's schedule every time.
+continues from it. The debt is restarted at P only when REF_EN is set, because
+a restart at each switch to demand mode would issue P refreshes ahead of the
+DRAM's schedule every time.
 
 6.1.1 Quiet window
 ^^^^^^^^^^^^^^^^^^
@@ -678,10 +678,9 @@ bit for each way of reaching such a setting.
 =====================================================  ===========================
 Setting reached by                                     First read, setup phase
 =====================================================  ===========================
-Apply at the interval boundary b (ENABLE set)          b + 4
-APPLY write with its access phase in cycle w           w + 5
-(ENABLE clear)
-PRD_CFG write with its access phase in cycle w         w + 4
+Apply at the interval boundary b, ENABLE set           b + 4
+APPLY write in access phase w, ENABLE clear            w + 5
+PRD_CFG write in access phase w                        w + 4
 =====================================================  ===========================
 
 6.4 ALERT and mode changes
@@ -746,8 +745,8 @@ restarts only at an RFMab of its rank, demand RFMs included, so a mode change
 neither clears it nor starts it. When periodic mode is live from cycle x, a
 closed bank whose count since the last RFMab of its rank has reached the cap
 is blocked from x + 1, and no ACT reaches it on the bus from x + 4 until that
-rank's next RFMab. Because ACTs to one bank are tRC apart, at most one ACT per
-bank can reach the bus in cycles x to x + 3 beyond the cap. The first slot
+rank's next RFMab. Because ACTs to one bank are tRC apart, a bank can take at
+most one ACT over the cap, in cycles x to x + 3. The first slot
 after the switch may carry no RFMab (section 6.3), so such a bank can stay
 blocked for up to two periods. When demand mode is live from cycle x the cap
 no longer applies, and the blocks it set are released in x + 1.
@@ -824,6 +823,8 @@ t_quiet_domains            Two ACTs of different domains one cycle apart in ever
 t_cap_switch               Six mode changes at boundaries under ACT-heavy traffic, no ACT
                            over the cap from x + 4 with the counts of demand mode carried,
                            ACTs over the cap in demand mode
+t_ref_switch               Six mode changes at boundaries with refresh on and rank 1 idle,
+                           debt counted across them within P + 1 and the pull-in limit
 t_switch_late              Demand episode in force at the switch to periodic, one late slot
 t_switch_demand            RFM request injected at the switch to demand in a quiet window, bound
 t_budget_word(_short)      One domain activating all 64 banks back to back, budgets exact
