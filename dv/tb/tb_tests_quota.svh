@@ -15,13 +15,18 @@ tb_ref_quota_grid_pkg::tb_ref_quota quota_quota;
 bit                            quota_enable_prev;
 longint signed                 quota_rfm [NUM_RANKS] [$];
 longint signed                 quota_ref [NUM_RANKS] [$];
+longint signed                 quota_falls [$];
+bit                            quota_alert_prev;
 
 initial begin
   quota_quota       = new();
   quota_enable_prev = 0;
+  quota_alert_prev  = 1;
 end
 
 always @(posedge clk) begin
+  if (dut_alert_n === 1'b0 && quota_alert_prev) quota_falls.push_back(cycle);
+  quota_alert_prev = (dut_alert_n !== 1'b0);
   if (!rst_n) begin
     if (quota_enable_prev) quota_quota.restart(-1);
     quota_enable_prev = 0;
@@ -497,10 +502,158 @@ class quota_tests;
   // a rank-0 slot and 138 cycles before a rank-1 slot. Periodic to demand: an
   // ALERT raised on rank 0 30 cycles before the boundary is held by periodic
   // rules, and once demand mode takes effect the first RFMab must follow the
-  // boundary within 63 cycles. Demand to periodic: an ALERT 10 cycles before
-  // the boundary is served as a demand episode (the DRAM model checks its 63
-  // cycles), the rank-1 slot inside that episode's tRFM issues late and sets
-  // PRD_LATE, and every later RFMab is on the grid.
+  // boundary within 63 cycles. The hold then runs as a demand episode, whose
+  // stall cycles are checked against the episode timeline. Demand to
+  // periodic: an ALERT 10 cycles before the boundary is served as a demand
+  // episode (the DRAM model checks its 63 cycles), the rank-1 slot inside that
+  // episode's tRFM issues late and sets PRD_LATE, and every later RFMab and
+  // REFab is on the grid, collisions of a rank's scheduled commands included.
+  // Scheduled commands of both ranks from cycle from on: RFMab slots every
+  // period and REFab slots every tREFI. A command whose slot falls inside the
+  // tRFM or tRFC1 of the rank's previous scheduled command issues when that
+  // ends, and rank 1 follows rank 0 by one cycle when both fall in one cycle
+  // (Refresh, RFM and ALERT Back-Off, 6.1).
+  function void quota_grid(int rank, longint signed origin, longint signed from,
+                           longint signed last_cycle, output longint rfm_q[$],
+                           output longint ref_q[$]);
+    longint signed rfm_slot;
+    longint signed ref_slot;
+    longint signed busy;
+    longint signed refi;
+    int            t_rfc;
+    refi     = longint'(cfg_timing.t_refi);
+    t_rfc    = (int'(cfg_timing.t_rfc1) + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE;
+    rfm_slot = quota_quota.slot(rank, 0);
+    ref_slot = origin + refi / 8 + ((rank == 0) ? 0 : refi / 2) + 4;
+    busy     = -1;
+    rfm_q.delete();
+    ref_q.delete();
+    while (rfm_slot - longint'(quiet) < from) rfm_slot += longint'(period);
+    while (ref_slot - longint'(quiet) < from) ref_slot += refi;
+    while (1) begin
+      bit            take_ref;
+      longint signed at;
+      take_ref = ref_slot < rfm_slot;
+      at = take_ref ? ref_slot : rfm_slot;
+      if (busy > at) at = busy;
+      if (at > last_cycle) break;
+      if (take_ref) begin
+        ref_q.push_back(at);
+        busy = at + t_rfc;
+        ref_slot += refi;
+      end else begin
+        rfm_q.push_back(at);
+        busy = at + model.rfm_cycles;
+        rfm_slot += longint'(period);
+      end
+    end
+  endfunction
+
+  function bit quota_has(longint q[$], longint value);
+    foreach (q[i]) if (q[i] == value) return 1;
+    return 0;
+  endfunction
+
+  // Compares the scheduled commands seen in [from, last_cycle] with the grid
+  // and returns how many were compared
+  function int quota_check_grid(string name, longint signed origin, longint signed from,
+                                longint signed last_cycle);
+    longint rank0_rfm [$];
+    longint rank0_ref [$];
+    int     checked;
+    checked = 0;
+    quota_grid(0, origin, from, last_cycle + 400, rank0_rfm, rank0_ref);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      longint want_rfm [$];
+      longint want_ref [$];
+      longint seen_rfm [$];
+      longint seen_ref [$];
+      quota_grid(r, origin, from, last_cycle, want_rfm, want_ref);
+      if (r == 1) begin
+        foreach (want_rfm[i]) begin
+          if (quota_has(rank0_rfm, want_rfm[i]) || quota_has(rank0_ref, want_rfm[i])) want_rfm[i]++;
+        end
+        foreach (want_ref[i]) begin
+          if (quota_has(rank0_rfm, want_ref[i]) || quota_has(rank0_ref, want_ref[i])) want_ref[i]++;
+        end
+      end
+      foreach (quota_rfm[r][i]) begin
+        if (quota_rfm[r][i] >= from && quota_rfm[r][i] <= last_cycle) seen_rfm.push_back(quota_rfm[r][i]);
+      end
+      foreach (quota_ref[r][i]) begin
+        if (quota_ref[r][i] >= from && quota_ref[r][i] <= last_cycle) seen_ref.push_back(quota_ref[r][i]);
+      end
+      for (int i = 0; i < want_rfm.size() || i < seen_rfm.size(); i++) begin
+        if (i >= want_rfm.size() || i >= seen_rfm.size() || want_rfm[i] != seen_rfm[i]) begin
+          test_error($sformatf("%s: rank %0d RFMab %0d from cycle %0d: expected cycle %0d, seen %0d",
+                               name, r, i, from, (i < want_rfm.size()) ? want_rfm[i] : -1,
+                               (i < seen_rfm.size()) ? seen_rfm[i] : -1));
+          break;
+        end
+        checked++;
+      end
+      for (int i = 0; i < want_ref.size() || i < seen_ref.size(); i++) begin
+        if (i >= want_ref.size() || i >= seen_ref.size() || want_ref[i] != seen_ref[i]) begin
+          test_error($sformatf("%s: rank %0d REFab %0d from cycle %0d: expected cycle %0d, seen %0d",
+                               name, r, i, from, (i < want_ref.size()) ? want_ref[i] : -1,
+                               (i < seen_ref.size()) ? seen_ref[i] : -1));
+          break;
+        end
+        checked++;
+      end
+    end
+    return checked;
+  endfunction
+
+  // A periodic hold in force at the switch to demand mode becomes a demand
+  // episode with its charged domain (6.4). Its stall cycles run from f + 3 + B
+  // to the end check e of its RFMs (3.3), and its RFMs after the switch count
+  // as demand RFMs. The reference model ends every periodic hold when ALERT_n
+  // rises, so STALL is checked here and cleared before the closing compare.
+  task quota_hold_counters(string name, longint signed switch_cycle);
+    longint signed   f;
+    longint signed   e;
+    longint signed   first;
+    int              charged;
+    int              stop;
+    int              rfms;
+    longint unsigned value;
+    longint signed   setup;
+
+    longint signed   rfm_q [$];
+
+    f       = quota_falls[$];
+    stop    = int'(cfg_abo[5:0]);
+    charged = model.episodes[model.episodes.size() - 1].charged;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      foreach (quota_rfm[r][i]) if (quota_rfm[r][i] > switch_cycle) rfm_q.push_back(quota_rfm[r][i]);
+    end
+    rfm_q.sort();
+    first = (rfm_q.size() != 0) ? rfm_q[0] : switch_cycle;
+    e     = first + model.rfm_cycles + model.abo_settle + 1;
+    rfms  = 0;
+    foreach (rfm_q[i]) begin
+      if (rfm_q[i] > e + 2) break;
+      rfms++;
+      e = rfm_q[i] + model.rfm_cycles + model.abo_settle + 1;
+    end
+    $display("%s: ALERT_n fell %0d, first RFMab after the switch %0d, end check %0d, charged domain %0d",
+             name, f, first, e, charged);
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      longint unsigned want;
+      want = (d == charged) ? longint'(e - f - 2 - stop) : 0;
+      counter_read(cnt_reg(d, CNT_STALL), value, setup);
+      check(value == want, $sformatf("%s: STALL[%0d] expected %0d (cycles %0d to %0d), seen %0d",
+                                     name, d, want, f + 3 + stop, e, value));
+      counter_read(cnt_reg(d, CNT_RFM), value, setup);
+      want = (d == charged) ? longint'(rfms) : 0;
+      check(value == want, $sformatf("%s: RFM[%0d] expected %0d, seen %0d", name, d, want, value));
+    end
+    counter_read(gcnt_reg(GCNT_EPISODE), value, setup);
+    check(value == 1, $sformatf("%s: EPISODE expected 1, seen %0d", name, value));
+    for (int d = 0; d < NUM_DOMAINS; d++) counter_clear(d, CNT_STALL);
+  endtask
+
   task t_quota_switch(bit to_demand);
     string         name;
     longint signed origin;
@@ -555,21 +708,16 @@ class quota_tests;
             name, boundary, boundary + PRD_ALERT_BOUND, first));
       check(status[PRD_STATUS_ALERT], $sformatf("%s: STATUS.ALERT_PERIODIC not set", name));
       check(!status[PRD_STATUS_PERIODIC], $sformatf("%s: still in periodic mode", name));
+      quota_hold_counters(name, boundary);
     end else begin
+      int checked;
       check(status[PRD_STATUS_LATE], $sformatf(
             "%s: STATUS.PRD_LATE not set although the rank-1 slot in cycle %0d fell in the episode",
             name, quota_quota.slot(1, 2)));
       check(status[PRD_STATUS_PERIODIC], $sformatf("%s: not in periodic mode", name));
-      for (int rank = 0; rank < NUM_RANKS; rank++) begin
-        foreach (quota_rfm[rank][i]) begin
-          longint signed k;
-          if (quota_rfm[rank][i] < boundary + 400) continue;
-          k = (quota_rfm[rank][i] - quota_quota.slot(rank, 0) + period / 2) / period;
-          check(quota_rfm[rank][i] == quota_quota.slot(rank, k), $sformatf(
-                "%s: rank %0d RFMab in cycle %0d is off the grid (slot %0d)", name, rank,
-                quota_rfm[rank][i], quota_quota.slot(rank, k)));
-        end
-      end
+      checked = quota_check_grid(name, origin, boundary + 400, cycle - 130);
+      $display("%s: %0d scheduled commands checked against the grid", name, checked);
+      check(checked >= 20, $sformatf("%s: only %0d scheduled commands checked", name, checked));
     end
     csr_write(REG_STATUS, 32'h3);
     quota_expect_status_clear(name);
