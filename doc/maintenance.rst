@@ -809,8 +809,10 @@ The mode switch tests of ``tb_hz_prac`` let the testbench act as both
 sequencers, so the 63-cycle bound after a switch to demand mode is checked
 against the testbench's RFM timing and not against ``hz_refresh``. At the top
 level, ``prd_switch_demand`` and ``prd_switch_periodic`` switch the mode with an
-ALERT in force at a stop bound of 16 only, with ALERT_n falling 40 or 8 cycles
-before the boundary (demand) and 5 cycles before it (periodic).
+ALERT in force at stop bounds of 0, 16 and 34. ALERT_n falls 5, 8, 20, 40 or 60
+cycles before the boundary for the switch to demand mode and 5, 18, 28 or 58
+cycles before it for the switch to periodic mode, and not every pair of stop
+bound and offset is run.
 
 The heavy-hitter pipeline has not been through the full synthesis flow. A
 standalone Yosys and OpenSTA run of ``hz_prac_hh`` at the slow corner, with no

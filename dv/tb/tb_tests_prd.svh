@@ -631,6 +631,7 @@ class prd_tests;
     prd_period = 600;
     lead = 40;
     if ($value$plusargs("PRD_ALERT_LEAD=%d", value)) lead = value;
+    if ($value$plusargs("PRD_STOP_BOUND=%d", value)) stop_bound = value;
     power_on();
     quiet_domains();
     shadow.periodic = 1;
@@ -667,8 +668,8 @@ class prd_tests;
     check(maint.maint_first(CMD_RFMAB, -1, fall) <= x + MAINT_ALERT_BOUND, $sformatf(
           "first RFMab %0d cycles after the switch in %0d, bound %0d",
           maint.maint_first(CMD_RFMAB, -1, fall) - x, x, MAINT_ALERT_BOUND));
-    $display("prd_switch_demand: ALERT_n fell %0d, boundary %0d, RFMab x + %0d and x + %0d",
-             fall, x, first_rfm[0] - x, first_rfm[1] - x);
+    $display("prd_switch_demand: stop bound %0d, ALERT_n fell %0d, boundary %0d, RFMab x + %0d and x + %0d",
+             stop_bound, fall, x, first_rfm[0] - x, first_rfm[1] - x);
     drain(30000);
     csr_read(REG_STATUS, status);
     check(!status[STATUS_EPISODE], "episode still active after the traffic drained");
@@ -689,10 +690,15 @@ class prd_tests;
     longint signed late;
     longint signed demand_rfm;
     logic   [31:0] status;
+    int            lead;
+    int            value;
 
     watchdog_limit = 60000;
     // Rank 0 slot 60 cycles after the first boundary
     prd_period = 711;
+    lead = 7;
+    if ($value$plusargs("PRD_ALERT_LEAD=%d", value)) lead = value;
+    if ($value$plusargs("PRD_STOP_BOUND=%d", value)) stop_bound = value;
     power_on();
     quiet_domains();
     shadow.periodic = 0;
@@ -709,7 +715,7 @@ class prd_tests;
       begin
         longint signed b;
         b = model.boundary_after(cycle);
-        wait_cycle(b - 7);
+        wait_cycle(b - lead);
         @(negedge clk);
         maint.maint_raise(0);
       end
@@ -721,11 +727,16 @@ class prd_tests;
     wait_cycle(slot + 2 * t_rfm() + 40);
     demand_rfm = maint.maint_first(CMD_RFMAB, 0, fall);
     late = maint.maint_first(CMD_RFMAB, 0, demand_rfm + 1);
-    $display("prd_switch_periodic: ALERT_n fell %0d, boundary %0d, demand RFMab %0d, slot %0d, late RFMab %0d",
-             fall, x, demand_rfm, slot, late);
+    $display("prd_switch_periodic: stop bound %0d, ALERT_n fell %0d, boundary %0d, demand RFMab %0d, slot %0d, late RFMab %0d",
+             stop_bound, fall, x, demand_rfm, slot, late);
+    check(fall > 0 && fall + 3 <= x, $sformatf(
+          "ALERT_n fell in %0d, expected the episode to start by the boundary %0d", fall, x));
     check(demand_rfm > fall && demand_rfm <= fall + MAINT_ALERT_BOUND, $sformatf(
           "demand RFMab of rank 0 in %0d, expected within %0d of the fall in %0d", demand_rfm,
           MAINT_ALERT_BOUND, fall));
+    check(demand_rfm <= fall + MAINT_DRAIN + stop_bound, $sformatf(
+          "demand RFMab of rank 0 in %0d, expected within 29 + B = %0d of the fall in %0d",
+          demand_rfm, MAINT_DRAIN + stop_bound, fall));
     check(demand_rfm + t_rfm() > slot, "the demand RFMab does not cover the slot");
     check(late >= demand_rfm + t_rfm() && late <= demand_rfm + t_rfm() + 4, $sformatf(
           "late scheduled RFMab expected from %0d, when tRFM ends, seen %0d",
@@ -817,6 +828,117 @@ class prd_tests;
     end
     void'(model_ok());
     $display("prd_mode_traffic: %0d ACTs judged by the quota model", prd_quota.checked);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // prd_quota_change: quotas, phases and rotation length applied under traffic
+  // ---------------------------------------------------------------------------
+  localparam int CHANGE_DOMAIN = 1;
+  localparam int CHANGE_READS = 16;
+
+  // Quota, phase and rotation of the three settings. Every phase sums to at
+  // most the cap of 5 over the enabled domains.
+  function void change_setting(int step);
+    case (step)
+      0: begin
+        shadow.rot_len = 2;
+        use_domain(CHANGE_DOMAIN, 1, 0);
+        use_domain(4, 2, 0);
+        use_domain(5, 2, 1);
+        use_domain(6, 2, 1);
+        use_domain(7, 2, 0);
+      end
+      1: begin
+        shadow.rot_len = 3;
+        use_domain(CHANGE_DOMAIN, 3, 2);
+        use_domain(4, 1, 0);
+        use_domain(5, 1, 2);
+        use_domain(6, 1, 0);
+        use_domain(7, 2, 1);
+      end
+      default: begin
+        shadow.rot_len = 1;
+        use_domain(CHANGE_DOMAIN, 1, 0);
+        for (int d = 4; d < 8; d++) use_domain(d, 1, 0);
+      end
+    endcase
+  endfunction
+
+  task t_prd_quota_change();
+    longint signed x       [2];
+    int unsigned   judged  [3];
+    int            bank    [NUM_RANKS];
+    longint signed arrival;
+    logic   [31:0] status;
+
+    watchdog_limit = 120000;
+    power_on();
+    quiet_domains();
+    shadow.periodic = 1;
+    change_setting(0);
+    setup();
+    check(!prd_quota.live_at(cycle).over(), "first setting exceeds ACT_CAP");
+    bank[0] = bank_of(0, 3, 1);
+    bank[1] = bank_of(1, 6, 2);
+    background(200);
+
+    // Row misses of one domain on one bank of each rank, interleaved so that
+    // both banks keep a backlog in the read queue
+    test_phase = "backlog";
+    wait_cycle(prd_quota.start_of(0, 1) + 20);
+    arrival = cycle;
+    for (int i = 0; i < CHANGE_READS; i++) begin
+      for (int r = 0; r < NUM_RANKS; r++) row_reads(CHANGE_DOMAIN, r, bank[r] >> 2 & 7, bank[r] & 3,
+                                                  600 + 40 * r + i, 1);
+    end
+
+    // Two changes, each with reads and writes in flight
+    for (int step = 1; step < 3; step++) begin
+      test_phase = $sformatf("change %0d", step);
+      clocks(((step == 1) ? 3 : 5) * prd_period);
+      judged[step - 1] = prd_quota.checked;
+      change_setting(step);
+      check(!shadow.over(), $sformatf("setting %0d exceeds ACT_CAP", step));
+      apply(x[step - 1]);
+      check(model.outstanding() != 0 && !fabric.idle(), $sformatf(
+            "change %0d in cycle %0d: expected requests in flight, %0d outstanding", step,
+            x[step - 1], model.outstanding()));
+    end
+    clocks(3 * prd_period);
+    drain(40000);
+    judged[2] = prd_quota.checked;
+    $display("prd_quota_change: changes at %0d and %0d, ACTs judged %0d, %0d and %0d", x[0], x[1],
+             judged[0], judged[1] - judged[0], judged[2] - judged[1]);
+    check(judged[0] != 0 && judged[1] > judged[0] && judged[2] > judged[1],
+          "a setting had no ACT judged by the quota model");
+
+    // The backlogged pairs get their allowance in every period whose rules
+    // are decided, until the backlog runs out
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      int unsigned   taken;
+      tb_ref_quota_pkg::tb_quota_cfg c;
+      taken = 0;
+      for (longint signed k = prd_quota.period_of(r, arrival); prd_quota.start_of(r, k) < cycle;
+           k++) begin
+        int unsigned want;
+        if (k > prd_quota.period_of(r, arrival) &&
+            prd_quota.rules(r, k, prd_quota.start_of(r, k), c) == 1) begin
+          want = prd_quota.allowance(CHANGE_DOMAIN, bank[r], k);
+          if (want > CHANGE_READS - taken) want = CHANGE_READS - taken;
+          expect_acts("quota change", CHANGE_DOMAIN, bank[r], k, want);
+        end
+        taken += prd_quota.acts(CHANGE_DOMAIN, bank[r], k);
+      end
+      check(taken == CHANGE_READS, $sformatf("rank %0d: %0d of the %0d backlog reads activated", r,
+                                             taken, CHANGE_READS));
+    end
+
+    csr_read(REG_STATUS, status);
+    check(!status[3], "STATUS.QUOTA_OVER set by legal settings");
+    check(!status[STATUS_PRD_LATE], "STATUS.PRD_LATE set");
+    void'(maint.maint_check_grid(origin(), origin(), cycle, 0, "grid across the changes"));
+    void'(model_ok());
+    check_counters();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -995,6 +1117,7 @@ class prd_tests;
       "prd_switch_demand":   t_prd_switch_demand();
       "prd_switch_periodic": t_prd_switch_periodic();
       "prd_mode_traffic":    t_prd_mode_traffic();
+      "prd_quota_change":    t_prd_quota_change();
       "prd_quota_over":      t_prd_quota_over();
       default:               handled = 1'b0;
     endcase
