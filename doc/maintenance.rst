@@ -498,7 +498,10 @@ nCK). When two scheduled commands of one rank collide, the later one issues in
 the first cycle after the earlier one's tRFM or tRFC1, which depends on the grid
 alone. When both ranks have a scheduled command in the same cycle, rank 0 goes
 first and rank 1 follows one cycle later. Postponement and pull-in are off, and
-catch-up refreshes are not issued in periodic mode.
+catch-up refreshes are not issued in periodic mode. Each REFab of the grid
+completes one unit of its rank's debt (section 2), as in demand mode, so the
+debt is carried across a mode change. A change to demand mode does not owe the
+P units that setting REF_EN does.
 
 6.1.1 Quiet window
 ^^^^^^^^^^^^^^^^^^
