@@ -36,6 +36,8 @@ bit maint_periodic;
 int maint_prd_period;
 int maint_prd_quiet;
 int maint_prd_cap;
+int maint_prd_quota[NUM_DOMAINS];  // 0 parks the domain in phase 7
+bit maint_quota_set;
 
 // =============================================================================
 // Bus and ALERT recorder
@@ -136,6 +138,8 @@ class maint_tests;
     maint_prd_period = 682;
     maint_prd_quiet  = 32;
     maint_prd_cap    = 5;
+    maint_quota_set  = 0;
+    for (int d = 0; d < NUM_DOMAINS; d++) maint_prd_quota[d] = 0;
     if ($value$plusargs("MAINT_STOP_BOUND=%d", value)) maint_stop_bound = value;
     if ($value$plusargs("MAINT_RFMS=%d", value)) maint_rfms = value;
     if ($value$plusargs("MAINT_SETTLE=%d", value)) maint_settle = value;
@@ -269,7 +273,32 @@ class maint_tests;
     cfg_abo          = {8'd0, 8'(maint_settle), 6'd0, maint_rfm_code(), 2'd0, 6'(maint_stop_bound)};
     cfg_prd_period   = {16'd0, 16'(maint_prd_period)};
     cfg_prd_cfg      = {16'd0, 8'(maint_prd_cap), 8'(maint_prd_quiet)};
+    if (maint_quota_set) maint_write_quotas();
     dut_setup();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Periodic quotas
+  // ---------------------------------------------------------------------------
+  // Every listed domain in phase 0 of a rotation of one period, so it may
+  // activate in every period. The rest stay in phase 7, which a rotation of
+  // one never reaches, so they add nothing to the QUOTA_OVER sum.
+  function void maint_use_quota(int domain, int quota);
+    maint_prd_quota[domain] = quota;
+    maint_quota_set = 1'b1;
+  endfunction
+
+  task maint_write_quotas();
+    int sum;
+    sum = 0;
+    for (int d = 0; d < NUM_DOMAINS; d++) if (cfg_dom_enable[d]) sum += maint_prd_quota[d];
+    check(maint_prd_cap == 0 || sum <= maint_prd_cap, $sformatf(
+          "quotas of phase 0 sum to %0d, over ACT_CAP %0d", sum, maint_prd_cap));
+    maint_write(REG_PRD_ROT, 32'd1);
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (maint_prd_quota[d] == 0) maint_write(dom_reg(d, 'h10), {13'd0, 3'd7, 8'd0, 8'd1});
+      else maint_write(dom_reg(d, 'h10), {13'd0, 3'd0, 8'd0, 8'(maint_prd_quota[d])});
+    end
   endtask
 
   // First cycle of the refresh-interval grid of the last ENABLE
@@ -1168,6 +1197,9 @@ class maint_tests;
 
     watchdog_limit = 200000;
     maint_knobs();
+    // The attacker and three victims after the switch, 5 ACTs per bank in all
+    maint_use_quota(0, 2);
+    for (int d = 1; d < 4; d++) maint_use_quota(d, 1);
     power_on();
     maint_setup();
     rows.push_back(make_addr(0, 2, 1, 4242, 0));
@@ -1258,10 +1290,10 @@ class maint_tests;
         maint_boundary(
             7
         ),
-        0,
+        maint_refresh,
         "periodic grid after the mode apply"
     );
-    $display("maint_apply_hammer: %0d grid RFMs checked", count);
+    $display("maint_apply_hammer: %0d scheduled commands checked against the grid", count);
     check(count >= 6, $sformatf("expected at least 6 grid RFMs after the apply, seen %0d", count));
     begin
       longint q    [$];
@@ -1271,7 +1303,7 @@ class maint_tests;
       check(prd == longint'(q.size()), $sformatf(
             "PRD_RFM counter: expected %0d, seen %0d", q.size(), prd));
     end
-    maint_expect(REG_STATUS, 32'(1) << STATUS_PERIODIC_LIVE, 32'h0000_0C03);
+    maint_expect(REG_STATUS, 32'(1) << STATUS_PERIODIC_LIVE, 32'h0000_0C0B);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1285,6 +1317,9 @@ class maint_tests;
     int unsigned alerts;
     addr_t       rows   [$];
 
+    // The five domains of the run share the cap of 5 with a quota of 1 each
+    for (int d = 0; d < NUM_DOMAINS; d++) maint_prd_quota[d] = 0;
+    for (int d = 0; d < 5; d++) maint_use_quota((variant == 0) ? d : d + 5, 1);
     maint_setup();
     origin = maint_origin();
     alerts = u_dram.alert_count();
@@ -1333,7 +1368,7 @@ class maint_tests;
     end
     check(u_dram.alert_count() == alerts, $sformatf(
           "run %0d: expected no ALERT, seen %0d", variant, u_dram.alert_count() - alerts));
-    maint_expect(REG_STATUS, 32'(1) << STATUS_PERIODIC_LIVE, 32'h0000_0403);
+    maint_expect(REG_STATUS, 32'(1) << STATUS_PERIODIC_LIVE, 32'h0000_040B);
     void'(maint_check_grid(
         origin, origin, origin + length, maint_refresh, $sformatf("run %0d grid", variant)
     ));
@@ -1436,6 +1471,9 @@ class maint_tests;
     bg = '{2, 2, 2, 5, 5};
     ba = '{1, 1, 1, 3, 3};
     row = '{100, 101, 102, 200, 201};
+    // The hammer and three random domains, 5 ACTs per bank in all
+    maint_use_quota(0, 2);
+    for (int d = 1; d < 4; d++) maint_use_quota(d, 1);
     power_on();
     maint_setup();
     for (int d = 1; d < 4; d++) begin
@@ -1532,12 +1570,15 @@ class maint_tests;
             "periodic ALERT of cycle %0d release with no RFMab", f));
     end
 
-    checked = maint_check_grid(maint_origin(), live, cycle, 0, "periodic grid with an ALERT");
+    // REFab slots of the grid can delay an RFMab of their rank, so they are
+    // part of the expected list whenever refresh is on
+    checked = maint_check_grid(maint_origin(), live, cycle, maint_refresh,
+                               "periodic grid with an ALERT");
     $display("maint_periodic_alert: %0d grid RFMs checked from boundary %0d", checked, live);
     maint_expect(REG_STATUS, (32'(1) << STATUS_PERIODIC_LIVE) | (32'(1) << STATUS_ALERT_PERIODIC),
-                 32'h0000_0403);
+                 32'h0000_040B);
     maint_write(REG_STATUS, 32'(1) << STATUS_ALERT_PERIODIC);
-    maint_expect(REG_STATUS, 32'(1) << STATUS_PERIODIC_LIVE, 32'h0000_0403);
+    maint_expect(REG_STATUS, 32'(1) << STATUS_PERIODIC_LIVE, 32'h0000_040B);
   endtask
 
   // ---------------------------------------------------------------------------
