@@ -118,16 +118,16 @@ killed, and M27 stays waived as equivalent, with its reason in `dv/mutants/waive
 The failing tests below stay in the suite and are listed in `dv/known_issues.txt`, so they do not
 fail CI. The other items are weaknesses or features that are not built yet.
 
-- `maint_determinism`, `maint_periodic_alert` and `maint_apply_hammer` run their periodic-mode
-  traffic under the reset quotas (one ACT per bank in one RFM period of four), which is too slow to
-  finish within the run limit. The tests need quotas set for their traffic.
 - `write_stream` seed 2: the writes of a domain at its write cap wait up to 1057 cycles, past the
   threshold of 1024, and 272 of its 463 ACTs close unused before their WR.
 - `cfg_midtraffic` seed 2: an AW of a domain whose write-full bit is clear is held.
-- `quota_switch_d2p`, `quota_switch_p2d` and `quota_mode_traffic`: after mode switches an RFMab is
-  seen five cycles off its grid slot, a STALL counter differs from the reference model, and the DRAM
-  model reports rule violations. The `prd_switch_*` and `prd_mode_traffic` tests of the same
-  switches pass, so the two sets of tests disagree on the rules they check.
+- `quota_mode_traffic`: after every switch from periodic to demand mode each rank issues four or
+  five REFab back to back, although the periodic grid refreshed it once per interval, so the DRAM
+  model counts more refreshes ahead than the pull-in limit allows. The `prd_*` tests run with
+  refresh off.
+- The reference model ends every periodic hold when ALERT_n rises and does not turn a hold that is
+  in force at a switch to demand mode into a demand episode, so the tests of that switch check the
+  STALL count of the episode against the specification themselves.
 - `shared_id_throttle` seed 1: a read on a shared ID waits behind the catch-up refreshes after
   refresh is enabled, longer than the test allows. Budgets of 1 and 2, REFsb, postponement and
   pull-in off, ALERT episodes and periodic mode (seeds 2 to 10) pass.
