@@ -1574,7 +1574,8 @@ class maint_tests;
     // part of the expected list whenever refresh is on
     checked = maint_check_grid(maint_origin(), live, cycle, maint_refresh,
                                "periodic grid with an ALERT");
-    $display("maint_periodic_alert: %0d grid RFMs checked from boundary %0d", checked, live);
+    $display("maint_periodic_alert: %0d scheduled commands checked from boundary %0d", checked,
+             live);
     maint_expect(REG_STATUS, (32'(1) << STATUS_PERIODIC_LIVE) | (32'(1) << STATUS_ALERT_PERIODIC),
                  32'h0000_040B);
     maint_write(REG_STATUS, 32'(1) << STATUS_ALERT_PERIODIC);

@@ -496,18 +496,8 @@ class quota_tests;
   endtask
 
   // ---------------------------------------------------------------------------
-  // quota_switch_p2d, quota_switch_d2p: mode switches with ALERT pending
+  // Grid and episode checks of the switch tests
   // ---------------------------------------------------------------------------
-  // The period is 600, so the boundary at origin + 1365 falls 162 cycles after
-  // a rank-0 slot and 138 cycles before a rank-1 slot. Periodic to demand: an
-  // ALERT raised on rank 0 30 cycles before the boundary is held by periodic
-  // rules, and once demand mode takes effect the first RFMab must follow the
-  // boundary within 63 cycles. The hold then runs as a demand episode, whose
-  // stall cycles are checked against the episode timeline. Demand to
-  // periodic: an ALERT 10 cycles before the boundary is served as a demand
-  // episode (the DRAM model checks its 63 cycles), the rank-1 slot inside that
-  // episode's tRFM issues late and sets PRD_LATE, and every later RFMab and
-  // REFab is on the grid, collisions of a rank's scheduled commands included.
   // Scheduled commands of both ranks from cycle from on: RFMab slots every
   // period and REFab slots every tREFI. A command whose slot falls inside the
   // tRFM or tRFC1 of the rank's previous scheduled command issues when that
@@ -578,10 +568,12 @@ class quota_tests;
         end
       end
       foreach (quota_rfm[r][i]) begin
-        if (quota_rfm[r][i] >= from && quota_rfm[r][i] <= last_cycle) seen_rfm.push_back(quota_rfm[r][i]);
+        if (quota_rfm[r][i] >= from && quota_rfm[r][i] <= last_cycle)
+          seen_rfm.push_back(quota_rfm[r][i]);
       end
       foreach (quota_ref[r][i]) begin
-        if (quota_ref[r][i] >= from && quota_ref[r][i] <= last_cycle) seen_ref.push_back(quota_ref[r][i]);
+        if (quota_ref[r][i] >= from && quota_ref[r][i] <= last_cycle)
+          seen_ref.push_back(quota_ref[r][i]);
       end
       for (int i = 0; i < want_rfm.size() || i < seen_rfm.size(); i++) begin
         if (i >= want_rfm.size() || i >= seen_rfm.size() || want_rfm[i] != seen_rfm[i]) begin
@@ -619,14 +611,15 @@ class quota_tests;
     int              rfms;
     longint unsigned value;
     longint signed   setup;
-
     longint signed   rfm_q [$];
 
     f       = quota_falls[$];
     stop    = int'(cfg_abo[5:0]);
     charged = model.episodes[model.episodes.size() - 1].charged;
     for (int r = 0; r < NUM_RANKS; r++) begin
-      foreach (quota_rfm[r][i]) if (quota_rfm[r][i] > switch_cycle) rfm_q.push_back(quota_rfm[r][i]);
+      foreach (quota_rfm[r][i]) begin
+        if (quota_rfm[r][i] > switch_cycle) rfm_q.push_back(quota_rfm[r][i]);
+      end
     end
     rfm_q.sort();
     first = (rfm_q.size() != 0) ? rfm_q[0] : switch_cycle;
@@ -654,6 +647,19 @@ class quota_tests;
     for (int d = 0; d < NUM_DOMAINS; d++) counter_clear(d, CNT_STALL);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // quota_switch_p2d, quota_switch_d2p: mode switches with ALERT pending
+  // ---------------------------------------------------------------------------
+  // The period is 600, so the boundary at origin + 1365 falls 162 cycles after
+  // a rank-0 slot and 138 cycles before a rank-1 slot. Periodic to demand: an
+  // ALERT raised on rank 0 30 cycles before the boundary is held by periodic
+  // rules, and once demand mode takes effect the first RFMab must follow the
+  // boundary within 63 cycles. The hold then runs as a demand episode, whose
+  // stall cycles are checked against the episode timeline. Demand to
+  // periodic: an ALERT 10 cycles before the boundary is served as a demand
+  // episode (the DRAM model checks its 63 cycles), the rank-1 slot inside that
+  // episode's tRFM issues late and sets PRD_LATE, and every later RFMab and
+  // REFab is on the grid, collisions of a rank's scheduled commands included.
   task t_quota_switch(bit to_demand);
     string         name;
     longint signed origin;
