@@ -123,8 +123,8 @@ fail CI. The other items are weaknesses or features that are not built yet.
 - `cfg_midtraffic` seed 2: an AW of a domain whose write-full bit is clear is held.
 - `quota_mode_traffic`: after every switch from periodic to demand mode each rank issues four or
   five REFab back to back, although the periodic grid refreshed it once per interval, so the DRAM
-  model counts more refreshes ahead than the pull-in limit allows. The `prd_*` tests run with
-  refresh off.
+  model counts more refreshes ahead than the pull-in limit allows. The `prd_*` tests that switch
+  modes run with refresh off.
 - The reference model ends every periodic hold when ALERT_n rises and does not turn a hold that is
   in force at a switch to demand mode into a demand episode, so the tests of that switch check the
   STALL count of the episode against the specification themselves.
