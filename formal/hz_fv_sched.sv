@@ -7,7 +7,12 @@ module hz_fv_sched
 #(
     parameter int WAIT_BOUND = 60,    // cooperative cycles a starving entry may wait for its column
     parameter bit WAIT_CHECK = 1'b1,
-    parameter int MODE_HOLD  = 4
+    parameter int MODE_HOLD  = 4,
+    parameter int RQ_SLOTS   = 3,     // live read entries, 1 to 3
+    parameter int WQ_SLOTS   = 2,     // live write entries, 1 or 2
+    parameter int BANKS_FV   = 4,     // banks in use, 1, 2 or 4
+    parameter int STARVE_0   = 4,     // thresholds of domains 0 and 1, cycles after enqueue
+    parameter int STARVE_1   = 7
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -46,28 +51,20 @@ module hz_fv_sched
   // ===========================================================================
   // Sizes
   // ===========================================================================
-  // Three read and two write entries are live, at the ends of each index
-  // range. Every other entry stays empty.
-  localparam int RQ_SLOTS = 3;
-  localparam int WQ_SLOTS = 2;
-  localparam int SLOTS = RQ_SLOTS + WQ_SLOTS;
-  localparam int BANKS_FV = 4;
-  localparam int AGE_W = 4;
-  localparam int WAIT_W = 7;
-  localparam int WAIT_COVER = 8;
-
-  localparam int RQ_INDEX[RQ_SLOTS] = '{0, 1, RQ_DEPTH - 1};
-  localparam int WQ_INDEX[WQ_SLOTS] = '{0, WQ_DEPTH - 1};
-
-  // Starvation thresholds of domains 0 and 1, cycles after enqueue
-  localparam int STARVE_0 = 4;
-  localparam int STARVE_1 = 7;
+  // The live read and write entries sit at the ends of each index range.
+  // Every other entry stays empty.
+  localparam int         SLOTS      = RQ_SLOTS + WQ_SLOTS;
+  localparam int         STARVE_MAX = (STARVE_0 > STARVE_1) ? STARVE_0 : STARVE_1;
+  localparam int         AGE_W      = $clog2(STARVE_MAX + 1);
+  localparam int         WAIT_W     = $clog2(WAIT_BOUND + 1);
+  localparam int         WAIT_COVER = 8;
+  localparam logic [1:0] BANK_MASK  = 2'(BANKS_FV - 1);
 
   // Banks: two in one bank group, one in another group, one on the other rank
-  localparam bank_idx_t BANK_0 = {1'b0, 3'd0, 2'd0};
-  localparam bank_idx_t BANK_1 = {1'b0, 3'd0, 2'd1};
-  localparam bank_idx_t BANK_2 = {1'b0, 3'd1, 2'd0};
-  localparam bank_idx_t BANK_3 = {1'b1, 3'd0, 2'd0};
+  localparam bank_idx_t BANK_0 = {1'b0, BG_W'(0), BA_W'(0)};
+  localparam bank_idx_t BANK_1 = {1'b0, BG_W'(0), BA_W'(1)};
+  localparam bank_idx_t BANK_2 = {1'b0, BG_W'(1), BA_W'(0)};
+  localparam bank_idx_t BANK_3 = {1'b1, BG_W'(0), BA_W'(0)};
 
   function automatic bank_idx_t pick_bank(logic [1:0] index);
     case (index)
@@ -80,7 +77,10 @@ module hz_fv_sched
 
   // Slot s of the harness: read slots first, then write slots
   function automatic int slot_index(int slot);
-    return (slot < RQ_SLOTS) ? RQ_INDEX[slot] : WQ_INDEX[slot-RQ_SLOTS];
+    if (slot < RQ_SLOTS) begin
+      return ((slot == RQ_SLOTS - 1) && (slot > 0)) ? RQ_DEPTH - 1 : slot;
+    end
+    return ((slot == SLOTS - 1) && (slot > RQ_SLOTS)) ? WQ_DEPTH - 1 : slot - RQ_SLOTS;
   endfunction
 
   function automatic logic slot_write(int slot);
@@ -149,6 +149,7 @@ module hz_fv_sched
   logic       [   SLOTS-1:0] row_miss;
   logic       [   SLOTS-1:0] col_on_bus;
 
+  logic       [         1:0] new_bank;
   logic       [BANKS_FV-1:0] open_r;
   logic       [BANKS_FV-1:0] open_row_r;
 
@@ -160,9 +161,10 @@ module hz_fv_sched
     for (int s = 0; s < WQ_SLOTS; s++) begin
       alloc[RQ_SLOTS+s] = i_wq_alloc && (int'(i_wq_alloc_slot) == s) && !valid_r[RQ_SLOTS+s];
     end
-    free_slot = {i_wq_free, i_rq_free} & valid_r & ~pending_r;
-    throttle  = {i_wq_throttle, i_rq_throttle};
-    urgent    = {i_wq_urgent, {RQ_SLOTS{1'b0}}};
+    free_slot = {i_wq_free[WQ_SLOTS-1:0], i_rq_free[RQ_SLOTS-1:0]} & valid_r & ~pending_r;
+    throttle  = {i_wq_throttle[WQ_SLOTS-1:0], i_rq_throttle[RQ_SLOTS-1:0]};
+    urgent    = {i_wq_urgent[WQ_SLOTS-1:0], {RQ_SLOTS{1'b0}}};
+    new_bank  = i_new_bank & BANK_MASK;
   end
 
   always_comb begin
@@ -202,7 +204,7 @@ module hz_fv_sched
         if (alloc[s]) begin
           valid_r[s]    <= 1'b1;
           pending_r[s]  <= 1'b1;
-          bank_sel_r[s] <= i_new_bank;
+          bank_sel_r[s] <= new_bank;
           row_r[s]      <= i_new_row;
           domain_r[s]   <= i_new_domain;
           age_r[s]      <= '0;
@@ -230,7 +232,7 @@ module hz_fv_sched
         for (int t = 0; t < SLOTS; t++) begin
           if (alloc[s]) begin
             link_r[s][t] <= i_new_same_block && (s != t) && valid_r[t] && pending_r[t] &&
-                            !col_on_bus[t] && (bank_sel_r[t] == i_new_bank) &&
+                            !col_on_bus[t] && (bank_sel_r[t] == new_bank) &&
                             (row_r[t] == i_new_row) && (slot_write(s) || slot_write(t));
           end else if (col_on_bus[t] || !valid_r[t]) begin
             link_r[s][t] <= 1'b0;
@@ -289,16 +291,17 @@ module hz_fv_sched
     rq_count = '0;
     wq_count = '0;
     for (int s = 0; s < RQ_SLOTS; s++) begin
-      rq_entry[RQ_INDEX[s]] = slot_entry(s);
+      rq_entry[slot_index(s)] = slot_entry(s);
       for (int t = 0; t < RQ_SLOTS; t++) begin
-        rq_older[RQ_INDEX[s]][RQ_INDEX[t]] = older_r[s][t];
+        rq_older[slot_index(s)][slot_index(t)] = older_r[s][t];
       end
       rq_count = rq_count + RQ_CNT_W'(valid_r[s]);
     end
     for (int s = 0; s < WQ_SLOTS; s++) begin
-      wq_entry[WQ_INDEX[s]] = slot_entry(RQ_SLOTS + s);
+      wq_entry[slot_index(RQ_SLOTS + s)] = slot_entry(RQ_SLOTS + s);
       for (int t = 0; t < WQ_SLOTS; t++) begin
-        wq_older[WQ_INDEX[s]][WQ_INDEX[t]] = older_r[RQ_SLOTS+s][RQ_SLOTS+t];
+        wq_older[slot_index(RQ_SLOTS+s)][slot_index(RQ_SLOTS+t)] =
+            older_r[RQ_SLOTS+s][RQ_SLOTS+t];
       end
       wq_count = wq_count + WQ_CNT_W'(valid_r[RQ_SLOTS+s]);
     end

@@ -21,11 +21,11 @@ SIZES=${SIZES:-"-D HZ_REDUCED"}
 # tasks write no VCD, which takes minutes per cover point for the whole
 # harness. The witness files remain. sched:bmc is left out because
 # sched:prove covers the same properties without a bound, and its AIG step
-# needs several GB beside the test builds. The starvation bound (sched:wait,
-# sched:wait_pdr) is left out because neither engine decides it, and
-# sched:cover because it runs past the task limit; both run on request
+# needs several GB beside the test builds. sched:wait_pdr (the starvation
+# bound on the five-entry harness) is left out because it is not decided,
+# and sched:cover because it runs past the task limit. All of them run on request
 # with PROOFS, and doc/formal.rst records their state.
-PROOFS=${PROOFS:-"alert_rfm:bmc_free alert_rfm:cover sched:prove"}
+PROOFS=${PROOFS:-"alert_rfm:bmc_free alert_rfm:cover sched:prove sched:wait sched:wait_tight"}
 
 # Harness simulations with the concurrent assertions, as "harness:runs"
 SIMS=${SIMS:-"alert_rfm:40 sched:40"}
@@ -49,6 +49,9 @@ run_proof() {
     echo "FAIL ${file}_$task time-out after ${LIMIT}s"
   elif [ $rc -eq 0 ] && [ "$verdict" = PASS ]; then
     echo "PASS ${file}_$task $(($(date +%s) - start))s"
+  elif [ $rc -eq 0 ] && [ "$verdict" = FAIL ]; then
+    # sby returns 0 on a failure only for a task with "expect fail"
+    echo "PASS ${file}_$task counterexample as expected $(($(date +%s) - start))s"
   else
     echo "FAIL ${file}_$task rc=$rc ${verdict:-no verdict} $(($(date +%s) - start))s"
   fi
