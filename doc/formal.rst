@@ -43,10 +43,11 @@ software would set it.
 1.2 Scheduler harness
 ---------------------
 
-Three read entries (indices 0, 1 and 63) and two write entries (0 and 31) are live. Every other
-entry stays empty, so the full-size ``hz_sched`` is proved for every traffic that uses at most
+By default three read entries (indices 0, 1 and 63) and two write entries (0 and 31) are live. Every
+other entry stays empty, so the full-size ``hz_sched`` is proved for every traffic that uses at most
 five entries. A live entry is enqueued by a free input into a free slot with a free bank (one of
-four), row (one of two) and domain (0 or 1), and its age matrix row is set at enqueue. A free input
+four: rank 0 BG 0 BA 0, rank 0 BG 0 BA 1, rank 0 BG 1 BA 0 and rank 1 BG 0 BA 0), row (one of two)
+and domain (0 or 1), and its age matrix row is set at enqueue. A free input
 says whether the new entry shares its block with older pending entries of the same bank and row,
 and then the entry links to each of them (reads never link to reads) until that entry's column
 command is on the bus, which gives ``order_ok``. ``pending`` is cleared in the cycle after the
@@ -56,6 +57,24 @@ harness issue stage. ``throttle`` and ``urgent`` are free in every cycle. An ent
 throttled, as the queue guarantees. An entry is freed by a free input once its column command is
 done. ``hz_sched`` runs with a direction hold time (``MODE_HOLD``) of 4 cycles in place of 16, so
 that the traces of S4 stay short.
+
+The harness parameters below set its size. The starvation proof of section 4.1 uses the values of
+the last column.
+
+==============  ========================================  =======  ==============
+Parameter       Meaning                                   Default  ``sched:wait``
+==============  ========================================  =======  ==============
+``RQ_SLOTS``    live read entries (1 to 3)                3        1
+``WQ_SLOTS``    live write entries (1 or 2)               2        1
+``BANKS_FV``    banks in use, first ones of the list      4        2
+``STARVE_0``    threshold of domain 0, cycles             4        4
+``STARVE_1``    threshold of domain 1, cycles             7        7
+``MODE_HOLD``   direction hold time, cycles               4        4
+``WAIT_BOUND``  S4 bound, cooperative cycles              60       26
+==============  ========================================  =======  ==============
+
+With fewer slots the first slots of a queue take indices 0, 1 and so on, and the last slot still
+takes the last index of its queue (15 and 7 at the small build). A single slot takes index 0.
 
 Bank readiness is free in every cycle but agrees with the open state (ACT only to a closed bank,
 PRE and columns only to an open bank), as ``hz_bank_timing`` guarantees. Blocks, the maintenance
@@ -92,9 +111,9 @@ S2    No entry is given its column command twice in one       ``a_col_grant_once
 S3    The column and row grants of one cycle never name       ``a_slots_apart_imm``         ``a_slots_apart``
       one bank.
 S4    An entry that is pending, starving and allowed by its   ``a_wait_bound_imm``          ``a_wait_bound``
-      links is granted its column command within 60
-      cooperative cycles in a row. The older starving
-      entries of both queues, up to four, are served
+      links is granted its column command within
+      ``WAIT_BOUND`` cooperative cycles in a row. The
+      older starving entries of both queues are served
       first, so S4 covers oldest-first service across
       directions and banks.
 ====  ======================================================  ============================  ==========================
@@ -154,27 +173,38 @@ seconds (1200 by default) and then counts as failed. The script runs each task o
 ``.sby`` file with the small build define. For the cover tasks the copy also turns off the VCD
 traces, which take minutes per cover point for the whole harness. The witness files remain.
 
-CI runs ``alert_rfm:bmc_free``, ``alert_rfm:cover`` and ``sched:prove`` with the harness
-simulations. The fixed stop bound tasks ``bmc_b0``, ``bmc_b3`` and ``bmc_b7`` are not run by
-default, because ``bmc_free`` checks every bound from 0 to 7, and ``sched:bmc`` is not, because
-``sched:prove`` proves the same properties without a bound. The starvation tasks ``sched:wait`` and
-``sched:wait_pdr`` are left out of CI because neither engine decides S4 (section 4.1), and
-``sched:cover`` because it runs past the task limit. All of them run when named in ``PROOFS``.
+CI runs ``alert_rfm:bmc_free``, ``alert_rfm:cover``, ``sched:prove``, ``sched:wait`` and
+``sched:wait_tight`` with the harness simulations. The fixed stop bound tasks ``bmc_b0``, ``bmc_b3``
+and ``bmc_b7`` are not run by default, because ``bmc_free`` checks every bound from 0 to 7, and
+``sched:bmc`` is not, because ``sched:prove`` proves the same properties without a bound.
+``sched:wait_pdr``, which is S4 on the default harness, is left out because it is not decided
+(section 4.1), and ``sched:cover`` because it runs past the task limit. All of them run when named
+in ``PROOFS``. ``sched:wait_tight`` sets ``expect fail``, so it passes only when the engine returns a
+counterexample, and sby then returns 0, which the script reports as a pass.
 
-The following table gives the results and wall-clock times of the tasks at the small build. They
-were measured one or two tasks at a time on an 8-core machine that other jobs loaded to about 20
-runnable processes, so the times are upper bounds. A BMC depth counts cycles from reset.
+The following table gives the results and wall-clock times of ``make formal`` at the small build
+on this revision, run with ``JOBS=3`` on a shared 8-core machine beside the builds of other work,
+so the times are upper bounds. A BMC depth counts cycles from reset.
 
-======================  ====================  ===================  =========  ========  ==========
-Task                    Properties            Engine               Depth      Result    Time (s)
-======================  ====================  ===================  =========  ========  ==========
-``alert_rfm:bmc_free``  F1, F2, F3, B free    abc scorr, bmc3      40         pass      81
-``alert_rfm:cover``     reachability          smtbmc yices         40         pass      165
-``sched:bmc``           S1, S2, S3            abc scorr, bmc3      40         pass      129
-``sched:prove``         S1, S2, S3            abc scorr, pdr       unbounded  pass      682
-``sched:wait``          S4                    abc scorr, bmc3      50         fail      200
-``sched:cover``         reachability          smtbmc yices         24         time-out  900
-======================  ====================  ===================  =========  ========  ==========
+========================  ====================  ===================  =========  ========  ==========
+Task                      Properties            Engine               Depth      Result    Time (s)
+========================  ====================  ===================  =========  ========  ==========
+``alert_rfm:bmc_free``    F1, F2, F3, B free    abc scorr, bmc3      40         pass      245
+``alert_rfm:cover``       reachability          smtbmc yices         40         pass      34
+``sched:prove``           S1, S2, S3            abc scorr, pdr       unbounded  pass      57
+``sched:wait``            S4, bound 26          abc scorr, pdr       unbounded  pass      131
+``sched:wait_tight``      S4, bound 25          abc scorr, pdr       step 32    fail as    54
+                                                                                expected
+========================  ====================  ===================  =========  ========  ==========
+
+The harness simulations of section 5 passed in the same run (``alert_rfm`` 115 s, ``sched`` 136 s,
+longest cooperative wait 43 cycles). The whole run took about 6 minutes.
+
+The bank list of the scheduler harness is built from the field widths of ``hz_pkg`` in this
+revision. Before, the fourth bank (rank 1) was written as a 6-bit constant, which the small build
+cut to 3 bits, so it named the first bank again and the small-build proofs used three banks.
+``sched:bmc`` (pass at depth 40, 129 s) and ``sched:cover`` (time-out at 900 s) were run on that
+earlier harness and not rerun.
 
 ``sched:cover`` had reached four of its five cover points (by step 8) when it was stopped. The
 solver is the limit there: with bitwuzla it reached all five by step 14 within 1.5 minutes of
@@ -184,20 +214,20 @@ earlier
 run at full size, with six tasks in parallel on an unloaded 8-core machine, took about 25 minutes,
 and the following table gives its times.
 
-======================  ====================  ===================  =========  ========  ==========
-Task                    Properties            Engine               Depth      Result    Time (s)
-======================  ====================  ===================  =========  ========  ==========
-``alert_rfm:bmc_b0``    F1, F2, F3, B = 0     abc scorr, bmc3      40         pass      603
-``alert_rfm:bmc_b3``    F1, F2, F3, B = 3     abc scorr, bmc3      40         pass      342
-``alert_rfm:bmc_b7``    F1, F2, F3, B = 7     abc scorr, bmc3      40         pass      333
-``alert_rfm:bmc_free``  F1, F2, F3, B free    abc scorr, bmc3      40         pass      716
-``alert_rfm:cover``     reachability          smtbmc yices         40         pass      269
-``sched:bmc``           S1, S2, S3            abc scorr, bmc3      40         error     (a)
-``sched:prove``         S1, S2, S3            abc scorr, pdr       unbounded  pass      450
-``sched:wait``          S4, hold 2, bound 40  abc scorr, bmc3      52         undecided (b)
-``sched:wait_pdr``      S4, hold 4, bound 60  abc scorr, pdr       unbounded  undecided (c)
-``sched:cover``         reachability          smtbmc yices         24         pass      971
-======================  ====================  ===================  =========  ========  ==========
+======================  ====================  ===================  =========  =========  ==========
+Task                    Properties            Engine               Depth      Result     Time (s)
+======================  ====================  ===================  =========  =========  ==========
+``alert_rfm:bmc_b0``    F1, F2, F3, B = 0     abc scorr, bmc3      40         pass       603
+``alert_rfm:bmc_b3``    F1, F2, F3, B = 3     abc scorr, bmc3      40         pass       342
+``alert_rfm:bmc_b7``    F1, F2, F3, B = 7     abc scorr, bmc3      40         pass       333
+``alert_rfm:bmc_free``  F1, F2, F3, B free    abc scorr, bmc3      40         pass       716
+``alert_rfm:cover``     reachability          smtbmc yices         40         pass       269
+``sched:bmc``           S1, S2, S3            abc scorr, bmc3      40         error      (a)
+``sched:prove``         S1, S2, S3            abc scorr, pdr       unbounded  pass       450
+``sched:wait``          S4, hold 2, bound 40  abc scorr, bmc3      52         undecided  (b)
+``sched:wait_pdr``      S4, hold 4, bound 60  abc scorr, pdr       unbounded  undecided  (c)
+``sched:cover``         reachability          smtbmc yices         24         pass       971
+======================  ====================  ===================  =========  =========  ==========
 
 The table was taken before the opened-row and quiet-window rules and the forced-refresh claim order
 were added to ``hz_refresh`` (maintenance specification, sections 2.1, 2.2 and 6.1.1). On the
@@ -215,15 +245,14 @@ machine, so their times are longer than an idle run. (a) The Yosys step that wri
 ``sched:bmc`` was stopped twice by the kernel for lack of memory on that machine and the task did
 not run. ``sched:prove`` covers S1 to S3 without a bound.
 
-(b) ``sched:wait`` found no counterexample up to depth 45 within 30 s, but depth 46, the first
-depth at which a starving entry can have waited 40 cooperative cycles, was still open after more
-than 15 minutes when the task was stopped. The same AIG with the hold time of 4 and the bound of
-60, run by ``abc bmc3`` directly, stopped the same way at depth 66. Neither run is evidence for S4.
-(c) ``abc pdr`` on S4 had not converged after 60 minutes, in its second pass over 32 frames with
-some outputs timed out, and a second ``pdr`` on the hold-2 model had reached frame 22 after 11
-minutes. S4 is therefore not proved. It is checked only by the harness simulation of section 5, in
-which the longest cooperative wait was 43 cycles against the bound of 60, and by
-``a_starve_bound`` in the top-level tests.
+(b) This was the earlier form of ``sched:wait``, a BMC of the default harness. It found no
+counterexample up to depth 45 within 30 s, but depth 46, the first depth at which a starving entry
+can have waited 40 cooperative cycles, was still open after more than 15 minutes when the task was
+stopped. The same AIG with the hold time of 4 and the bound of 60, run by ``abc bmc3`` directly,
+stopped the same way at depth 66. At the small build the same task returned a counterexample at
+depth 50. (c) ``abc pdr`` on S4 had not converged after 60 minutes, in its second pass over 32
+frames with some outputs timed out, and a second ``pdr`` on the hold-2 model had reached frame 22
+after 11 minutes. Section 4.1 gives the proof that replaces these tasks.
 
 The cover tasks show that the monitors are not vacuous. They reach an RFMab one cycle inside the
 F1 bound, an RFMab after an ALERT that found maintenance under way, the last ACT that the RTL lets
@@ -245,6 +274,60 @@ become a starving miss. New writes repeated the pattern, so oldest-first service
 entries did not hold. The scheduler now serves starving entries through one head, the oldest live
 starving entry of both queues (scheduler specification, section 7.1), and S4 was restated as a
 bound on the column command of every starving entry in cooperative cycles.
+
+S4 is proved without a bound on the depth (``sched:wait``, ``abc pdr``) on the harness with one
+read entry and one write entry in two banks of one bank group, at the default thresholds of 4 and 7
+cycles and the hold time of 4 cycles. The bound is 26 cooperative cycles. ``sched:wait_tight`` runs the same harness
+with the bound of 25 and returns a counterexample, so 26 is the exact worst case of this harness
+and the monitor reaches it. In its trace (32 steps) an entry of domain 0 and an entry of domain 1 in
+the other queue, which entered one cycle earlier, use one bank with different rows. The younger
+entry becomes starving two cycles before the older one. Its PRE closes the older entry's open row,
+and its ACT, picked while it was still the head, opens its own. The older entry then takes the head
+and needs a PRE, an ACT and its column command, and the younger one follows with its ACT and column
+command in its 26th cooperative cycle. Runs have returned this trace with the read and with the
+write as the younger entry.
+
+The bound grows with the difference of the two thresholds, because an older entry with the longer
+threshold becomes starving after a younger one and then takes the head from it. It also grows with
+every entry. The following table gives the runs of S4 at the small build that were made by hand
+with ``abc pdr`` on copies of the task with other parameters. The time is the engine time that ABC
+reports, or the wall-clock time at which a run that was not decided was stopped.
+
+=========  =====  ====  ==========  =====  =========================  ========
+Entries    Banks  Hold  Thresholds  Bound  Result                     Time (s)
+=========  =====  ====  ==========  =====  =========================  ========
+1 R, 1 W   1      2     1, 2        20     fail (step 30)             8
+1 R, 1 W   1      2     1, 2        24     pass                       20
+1 R, 1 W   1      4     1, 2        28     pass                       30
+1 R, 1 W   2      2     1, 2        24     pass                       80
+1 R, 1 W   2      4     1, 2        22     fail (step 35)             10
+1 R, 1 W   2      4     1, 2        23     fail (step 38)             7
+1 R, 1 W   2      4     1, 2        24     pass                       70
+1 R, 1 W   2      4     4, 7        24     fail (step 31)             102
+1 R, 1 W   2      4     4, 7        25     fail (step 32)             27
+1 R, 1 W   2      4     4, 7        26     pass                       219
+1 R, 1 W   2      4     4, 7        27     pass                       195
+1 R, 1 W   2      4     4, 7        28     pass                       245
+1 R, 1 W   2      4     4, 7        32     pass                       205
+2 R, 1 W   1      2     1, 2        40     fail (step 50)             44
+2 R, 1 W   1      2     1, 2        64     not decided, stopped       660
+2 R, 1 W   2      2     1, 2        40     not decided, stopped       330
+=========  =====  ====  ==========  =====  =========================  ========
+
+``abc bmc3`` on the harness with two reads and one write in two banks (hold 2, thresholds 1 and 2)
+returned counterexamples for the bounds of 12, 16, 20, 24 and 32, the last one at step 36.
+
+In each counterexample that was read, the waiting entry lost cycles to a row command that stage 1
+had picked for another entry while the head was absent or about to change. This happens in the two
+cycles after a head is served and in the first cycles of a cooperative stretch, in which the head
+still reflects the state of two cycles earlier. An ACT picked then can open a row that the next head
+does not want, so that head needs a PRE and an ACT of its own.
+
+S4 on the default harness (three reads, two writes, four banks, bound 60) is not decided. Three
+entries in one bank at the hold time of 2 already reach a wait of 40 cycles, so the bound of 60 is
+not known to hold for five entries at the hold time of 4. On that harness S4 is checked only by the
+harness simulation of section 5, in which the longest cooperative wait was 43 cycles, and by
+``a_starve_bound`` in the top-level tests.
 
 5 Simulation of the properties
 ==============================
@@ -272,6 +355,7 @@ The following are outside these proofs:
   DRAM timing part of the service time. S4 bounds the scheduler part only, in cooperative cycles
   from the cycle an entry is starving.
 * Queue traffic with more than five live entries.
-* S4, which is undecided (section 4), and in any case S4 with readiness, blocks or throttles that
-  are withheld or toggled inside the wait, and the direction hold time of 16 cycles.
+* S4 with more than one read and one write entry or more than two banks, which is undecided
+  (section 4.1), and in any case S4 with readiness, blocks or throttles that are withheld or toggled
+  inside the wait, and the direction hold time of 16 cycles.
 * Per-ID order and loss or duplication in the read response path of ``hz_axi_front``.

@@ -131,8 +131,9 @@ fail CI. The other items are weaknesses or features that are not built yet.
 - `shared_id_throttle` seed 1: a read on a shared ID waits behind the catch-up refreshes after
   refresh is enabled, longer than the test allows. Budgets of 1 and 2, REFsb, postponement and
   pull-in off, ALERT episodes and periodic mode (seeds 2 to 10) pass.
-- The formal starvation property (S4) is not decided by either engine at the small sizes, so it is
-  left out of `make formal` in CI and is checked by simulation only (doc/formal.rst).
+- The formal starvation property (S4) is proved only on a scheduler harness with one read and one
+  write entry in two banks. With more entries it is not decided, and its bound of 60 cycles for five
+  entries is checked by simulation only (doc/formal.rst).
 - A domain outside its periodic phase can fill the write queue with a long write burst, because the
   long-burst admission and the write-full status look at budgets only.
 - The dependant of a throttled entry is the first later entry of another domain and is never
