@@ -174,13 +174,13 @@ seconds (1200 by default) and then counts as failed. The script runs each task o
 traces, which take minutes per cover point for the whole harness. The witness files remain.
 
 CI runs ``alert_rfm:bmc_free``, ``alert_rfm:cover``, ``sched:prove``, ``sched:wait`` and
-``sched:wait_tight`` with the harness simulations. The fixed stop bound tasks ``bmc_b0``, ``bmc_b3``
+``sched:wait_reach`` with the harness simulations. The fixed stop bound tasks ``bmc_b0``, ``bmc_b3``
 and ``bmc_b7`` are not run by default, because ``bmc_free`` checks every bound from 0 to 7, and
 ``sched:bmc`` is not, because ``sched:prove`` proves the same properties without a bound.
 ``sched:wait_pdr``, which is S4 on the default harness, is left out because it is not decided
 (section 4.1), and ``sched:cover`` because it runs past the task limit. All of them run when named
-in ``PROOFS``. ``sched:wait_tight`` sets ``expect fail``, so it passes only when the engine returns a
-counterexample, and sby then returns 0, which the script reports as a pass.
+in ``PROOFS``. ``sched:wait_reach`` sets ``expect fail``, so it passes only when the engine returns
+a counterexample, and sby then returns 0, which the script reports as a pass.
 
 The following table gives the results and wall-clock times of ``make formal`` at the small build
 on this revision, run with ``JOBS=3`` on a shared 8-core machine beside the builds of other work,
@@ -189,16 +189,17 @@ so the times are upper bounds. A BMC depth counts cycles from reset.
 ========================  ====================  ===================  =========  ========  ==========
 Task                      Properties            Engine               Depth      Result    Time (s)
 ========================  ====================  ===================  =========  ========  ==========
-``alert_rfm:bmc_free``    F1, F2, F3, B free    abc scorr, bmc3      40         pass      245
-``alert_rfm:cover``       reachability          smtbmc yices         40         pass      34
-``sched:prove``           S1, S2, S3            abc scorr, pdr       unbounded  pass      57
-``sched:wait``            S4, bound 26          abc scorr, pdr       unbounded  pass      131
-``sched:wait_tight``      S4, bound 25          abc scorr, pdr       step 32    fail as    54
+``alert_rfm:bmc_free``    F1, F2, F3, B free    abc scorr, bmc3      40         pass      175
+``alert_rfm:cover``       reachability          smtbmc yices         40         pass      47
+``sched:prove``           S1, S2, S3            abc scorr, pdr       unbounded  pass      75
+``sched:wait``            S4, bound 26          abc scorr, pdr       unbounded  pass      114
+``sched:wait_reach``      S4, bound 20          abc scorr, pdr       step 28    fail as   26
                                                                                 expected
 ========================  ====================  ===================  =========  ========  ==========
 
-The harness simulations of section 5 passed in the same run (``alert_rfm`` 115 s, ``sched`` 136 s,
-longest cooperative wait 43 cycles). The whole run took about 6 minutes.
+The harness simulations of section 5 passed in the same run (``alert_rfm`` 17 s and ``sched`` 22 s,
+with their objects from the compiler cache, longest cooperative wait 43 cycles). The whole run took
+3 minutes.
 
 The bank list of the scheduler harness is built from the field widths of ``hz_pkg`` in this
 revision. Before, the fourth bank (rank 1) was written as a 6-bit constant, which the small build
@@ -277,15 +278,19 @@ bound on the column command of every starving entry in cooperative cycles.
 
 S4 is proved without a bound on the depth (``sched:wait``, ``abc pdr``) on the harness with one
 read entry and one write entry in two banks of one bank group, at the default thresholds of 4 and 7
-cycles and the hold time of 4 cycles. The bound is 26 cooperative cycles. ``sched:wait_tight`` runs the same harness
-with the bound of 25 and returns a counterexample, so 26 is the exact worst case of this harness
-and the monitor reaches it. In its trace (32 steps) an entry of domain 0 and an entry of domain 1 in
-the other queue, which entered one cycle earlier, use one bank with different rows. The younger
-entry becomes starving two cycles before the older one. Its PRE closes the older entry's open row,
-and its ACT, picked while it was still the head, opens its own. The older entry then takes the head
-and needs a PRE, an ACT and its column command, and the younger one follows with its ACT and column
-command in its 26th cooperative cycle. Runs have returned this trace with the read and with the
-write as the younger entry.
+cycles and the hold time of 4 cycles. The bound is 26 cooperative cycles. It is the exact worst case
+of this harness, because with the bound of 25 ``abc pdr`` returns a counterexample of 32 steps. In
+that trace an entry of domain 0 and an entry of domain 1 in the other queue, which entered one cycle
+earlier, use one bank with different rows. The younger entry becomes starving two cycles before the
+older one. Its PRE closes the older entry's open row, and its ACT, picked while it was still the
+head, opens its own. The older entry then takes the head and needs a PRE, an ACT and its column
+command, and the younger one follows with its ACT and column command in its 26th cooperative cycle.
+Runs have returned this trace with the read and with the write as the younger entry. The worst case
+is above the 12 cycles per entry that the bound of 60 gives the five entries of the default harness.
+
+``sched:wait_reach`` runs the same harness with the bound of 20 and must return a counterexample.
+It shows that the monitor counts long waits, so that the proof is not vacuous, and it leaves room
+for a scheduler that serves faster than the current one.
 
 The bound grows with the difference of the two thresholds, because an older entry with the longer
 threshold becomes starving after a younger one and then takes the head from it. It also grows with
@@ -310,6 +315,8 @@ Entries    Banks  Hold  Thresholds  Bound  Result                     Time (s)
 1 R, 1 W   2      4     4, 7        28     pass                       245
 1 R, 1 W   2      4     4, 7        32     pass                       205
 2 R, 1 W   1      2     1, 2        40     fail (step 50)             44
+2 R, 1 W   1      2     1, 2        48     not decided, stopped       1310
+2 R, 1 W   1      2     1, 2        56     not decided, stopped       1310
 2 R, 1 W   1      2     1, 2        64     not decided, stopped       660
 2 R, 1 W   2      2     1, 2        40     not decided, stopped       330
 =========  =====  ====  ==========  =====  =========================  ========

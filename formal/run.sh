@@ -25,7 +25,7 @@ SIZES=${SIZES:-"-D HZ_REDUCED"}
 # bound on the five-entry harness) is left out because it is not decided,
 # and sched:cover because it runs past the task limit. All of them run on request
 # with PROOFS, and doc/formal.rst records their state.
-PROOFS=${PROOFS:-"alert_rfm:bmc_free alert_rfm:cover sched:prove sched:wait sched:wait_tight"}
+PROOFS=${PROOFS:-"alert_rfm:bmc_free alert_rfm:cover sched:prove sched:wait sched:wait_reach"}
 
 # Harness simulations with the concurrent assertions, as "harness:runs"
 SIMS=${SIMS:-"alert_rfm:40 sched:40"}

@@ -7,7 +7,7 @@ cover
 bmc        grants
 prove      grants
 wait       small
-wait_tight small
+wait_reach small
 wait_pdr
 
 [options]
@@ -17,10 +17,10 @@ bmc:   mode bmc
 bmc:   depth 40
 prove: mode prove
 small: mode prove
-wait_tight: expect fail
+wait_reach: expect fail
 # The trace is replayed by the Yosys simulator, which takes seconds where
 # the SMT replay takes minutes
-wait_tight: vcd_sim on
+wait_reach: vcd_sim on
 wait_pdr: mode prove
 
 [engines]
@@ -33,10 +33,11 @@ wait_pdr: abc scorr; dc2; pdr
 [script]
 grants: read_slang -D SYNTHESIS -D YOSYS -G WAIT_CHECK=0 -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
 # One read and one write entry in two banks, so that pdr closes S4. The
-# bound of 26 is the smallest that holds, which wait_tight shows with a
-# trace at 25.
+# bound of 26 is the worst case of the current scheduler. wait_reach must
+# find a wait of 20 cycles, so that the monitor is known to count long waits,
+# with room for a faster scheduler.
 wait: read_slang -D SYNTHESIS -D YOSYS -G RQ_SLOTS=1 -G WQ_SLOTS=1 -G BANKS_FV=2 -G WAIT_BOUND=26 -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
-wait_tight: read_slang -D SYNTHESIS -D YOSYS -G RQ_SLOTS=1 -G WQ_SLOTS=1 -G BANKS_FV=2 -G WAIT_BOUND=25 -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
+wait_reach: read_slang -D SYNTHESIS -D YOSYS -G RQ_SLOTS=1 -G WQ_SLOTS=1 -G BANKS_FV=2 -G WAIT_BOUND=20 -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
 cover: read_slang -D SYNTHESIS -D YOSYS -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
 wait_pdr: read_slang -D SYNTHESIS -D YOSYS -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
 prep -top hz_fv_sched
