@@ -106,8 +106,8 @@ Rule                     Checked condition
 ``refresh mode``         REFsb in all-bank mode, or REFab in same-bank mode
 ``ALERT RFM``            the first RFMab after ``ALERT_n`` falls is in cycle ``fall + 63`` or earlier
 ``ALERT RFM rank``       the first RFMab of each rank after ``ALERT_n`` falls is in cycle
-                         ``fall + 63`` or earlier, or within two cycles after a refresh of the
-                         rank ends (4.3)
+                         ``fall + 63`` or earlier, or by the later limit of a REFab in progress
+                         or of a forced refresh unit of the rank (4.3)
 ``tABO_ACT``             no ACT after cycle ``fall + 63`` until ``ALERT_n`` is released
 ======================== ===========================================================================
 
@@ -169,16 +169,31 @@ summary and is not checked, because the controller starts serving it only after 
 quiet time.
 
 The same bound is checked for each rank, because the controller sends RFMab to both ranks in
-every episode. A rank's first RFMab after the fall is due in cycle ``fall + 63``. A REFab or REFsb
-of that rank that ends after the fall moves the rank's limit to two cycles after the first cycle
-that starts at or after the end of its tRFC1 or tRFCsb. This covers the two cases that the
-specification exempts, a REFab in progress when the ALERT is detected and the refresh unit of a
-forced-refresh claim. The model cannot tell a forced refresh from an unforced one, so it accepts
-the extension for any refresh of the rank. That no unforced refresh starts after detection is
-checked by the maintenance tests of the top-level testbench, not by the model. The limit after a
-REFab in progress is one cycle looser in the model than in the specification. A rank that is
-still owed its RFMab when the wire falls again keeps the earlier limit. A waiver given for a fall,
-or a controller reset, lifts the limit of both ranks for that fall.
+every episode. A rank's first RFMab after the fall f is due in cycle f + 63. The controller starts
+the episode in cycle a = f + 3, and two kinds of refresh of the rank move the limit, as in the
+maintenance specification (sections 2 and 3.2):
+
+* A REFab on the bus at or before a + 2, which is in progress when the episode starts, moves it
+  to E + 1. E is the REFab cycle plus tRFC1 in whole cycles.
+* A refresh on the bus after a + 2 moves it to E + ceil(tRP / 8) + 2, where E is taken after the
+  last REF of the unit (tRFC1 for a REFab, tRFCsb for a REFsb). A refresh job whose REF is decided
+  at or after a is abandoned for the RFM unless the rank holds a forced claim, and a rank that
+  owes RFMs makes no new claim, so such a refresh can only belong to the unit of a claim held at
+  a. The model takes the first unit after a + 2 as that unit: one REFab, or REFsb in bank index
+  order up to index 3, the first of them at index 0 or at the index after the rank's previous
+  REFsb. Every later refresh of the rank moves nothing.
+
+An unforced REFsb before a + 2 moves nothing, because it ends within fall + 63.
+
+The bus alone cannot show whether the unit after a + 2 was forced. A claim depends on the
+controller's refresh debt, on its own interval grid and on the window W, which is computed from
+the stop bound and the RFM count, and none of these is seen on the command bus. The check
+therefore accepts one such unit per fall as forced, and a refresh that starts after a + 2 without
+a claim passes when it is the first unit. That no unforced refresh starts after detection is
+checked by the maintenance tests of the top-level testbench and the controller's assertions, not
+by the model. A rank that is still owed its RFMab when the wire falls again keeps the earlier
+limit. A waiver given for a fall, or a controller reset, lifts the limit of both ranks for that
+fall.
 
 5 Configuration
 ===============
@@ -234,26 +249,36 @@ is run twice on one command sequence, once with the rule set to the spacing in t
 exactly one violation of that rule). The other tests are listed below. The ALERT tests send rank 1
 its RFMab one cycle after rank 0's, as the controller serves both ranks in every episode.
 
-========================= ==========================================================================
-Test                      Expected result
-========================= ==========================================================================
-``state_*``               one ``bank state`` violation each
-``legal_mix``             every command type, streams at tCCD_S, rank switches, no violation
-``legal_random``          600 random reads and writes with masks, data checked, no violation
-``data``                  initial pattern, masked writes and read back, ``PHY_RDLAT`` of 2 and 3
-``wrdata_late``           two ``wrdata`` violations (missing, then unexpected)
-``rddata_en_*``           two or one ``rddata_en`` violations
-``refresh_*``             legal all-bank and same-bank grids, and one case per refresh rule
-``alert_th64``            ALERT at the 64th ACT, released by one RFM
-``alert_th128``           ALERT at the 128th ACT, released by the second RFM, ACT at ``fall + 63``
-``alert_end``             four RFMs, released at the end of the 195 ns service time
-``alert_late_rfm``        one ``ALERT RFM`` violation, and one ``ALERT RFM rank`` violation per rank
-``alert_rank_ok``         rank 1 takes its first RFMab in cycle ``fall + 63``, no violation
-``alert_rank_late``       rank 1 one cycle later, one ``ALERT RFM rank`` violation
-``alert_rank_refab``      REFab on rank 1 three cycles before the fall, its RFMab two cycles after
-                          the refresh ends, no violation
-``alert_rank_refab_late`` as above one cycle later, one ``ALERT RFM rank`` violation
-``alert_act_window``      one ``tABO_ACT`` violation
-``abo_delay``             second ALERT only after three activations
-``reset_keeps_state``     open bank and ALERT kept across a controller reset, late RFM not reported
-========================= ==========================================================================
+=========================== ==========================================================================
+Test                        Expected result
+=========================== ==========================================================================
+``state_*``                 one ``bank state`` violation each
+``legal_mix``               every command type, streams at tCCD_S, rank switches, no violation
+``legal_random``            600 random reads and writes with masks, data checked, no violation
+``data``                    initial pattern, masked writes and read back, ``PHY_RDLAT`` of 2 and 3
+``wrdata_late``             two ``wrdata`` violations (missing, then unexpected)
+``rddata_en_*``             two or one ``rddata_en`` violations
+``refresh_*``               legal all-bank and same-bank grids, and one case per refresh rule
+``alert_th64``              ALERT at the 64th ACT, released by one RFM
+``alert_th128``             ALERT at the 128th ACT, released by the second RFM, ACT at ``fall + 63``
+``alert_end``               four RFMs, released at the end of the 195 ns service time
+``alert_late_rfm``          one ``ALERT RFM`` violation, and one ``ALERT RFM rank`` violation per rank
+``alert_rank_ok``           rank 1 takes its first RFMab in cycle ``fall + 63``, no violation
+``alert_rank_late``         rank 1 one cycle later, one ``ALERT RFM rank`` violation
+``alert_rank_refab``        REFab on rank 1 three cycles before the fall, its RFMab one cycle after
+                            tRFC1 ends, no violation
+``alert_rank_refab_late``   as above one cycle later, one ``ALERT RFM rank`` violation
+``alert_rank_forced``       REFab on rank 1 in cycle ``fall + 6``, its RFMab tRFC1, tRP and two cycles
+                            later, no violation
+``alert_rank_forced_late``  as above one cycle later, one ``ALERT RFM rank`` violation
+``alert_rank_two_refab``    a second REFab after the forced one and the RFMab at the limit the second
+                            would give, one ``ALERT RFM rank`` violation
+``alert_rank_sb``           REFsb 1 on rank 1 before the fall, 2 and 3 after ``fall + 5``, the RFMab
+                            tRFCsb, tRP and two cycles after REFsb 3, no violation
+``alert_rank_sb_late``      as above one cycle later, one ``ALERT RFM rank`` violation
+``alert_rank_sb_extra``     a further REFsb 0 after the unit and the RFMab at the limit it would give,
+                            one ``ALERT RFM rank`` violation
+``alert_act_window``        one ``tABO_ACT`` violation
+``abo_delay``               second ALERT only after three activations
+``reset_keeps_state``       open bank and ALERT kept across a controller reset, late RFM not reported
+=========================== ==========================================================================

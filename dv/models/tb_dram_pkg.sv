@@ -12,7 +12,9 @@ package tb_dram_pkg;
   localparam int BURST_NCK = 8;
   localparam int TCK_PS = 357;
   localparam int ABO_WINDOW = 63;  // controller cycles, 180 ns
-  localparam int REF_EXEMPT_CYCLES = 2;  // refresh end to the rank's first RFMab
+  localparam int ALERT_DETECT = 3;  // fall of ALERT_n to the controller's episode start
+  localparam int REFAB_EXEMPT = 1;  // REFab in progress, tRFC1 end to the first RFMab
+  localparam int FORCED_EXEMPT = 2;  // forced unit, tRFC and tRP end to the first RFMab
   localparam int CA_HISTORY_NCK = 16;
   localparam int DQ_HISTORY_NCK = 128;
   localparam int PRINT_LIMIT = 1000;

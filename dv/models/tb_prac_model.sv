@@ -41,11 +41,17 @@ class tb_prac_model;
   // ===========================================================================
   // First RFMab of each rank after a fall
   // ===========================================================================
+  localparam int UNIT_NONE = -1;
+  localparam int UNIT_DONE = BANKS_PER_BG;
+
   bit          rank_due       [  NUM_RANKS];
   bit          rank_waived    [  NUM_RANKS];
   longint      rank_fall      [  NUM_RANKS];
-  longint      ref_cycle      [  NUM_RANKS];
-  longint      ref_end_nck    [  NUM_RANKS];
+  longint      refab_cycle    [  NUM_RANKS];
+  longint      refab_end      [  NUM_RANKS];
+  longint      forced_end     [  NUM_RANKS];
+  int          forced_next    [  NUM_RANKS];
+  int          last_set       [  NUM_RANKS];
   int          rank_worst     [  NUM_RANKS];
   int unsigned rank_checks;
 
@@ -82,8 +88,11 @@ class tb_prac_model;
       rank_due[r]       = 0;
       rank_waived[r]    = 0;
       rank_fall[r]      = 0;
-      ref_cycle[r]      = -1;
-      ref_end_nck[r]    = -1;
+      refab_cycle[r]    = -1;
+      refab_end[r]      = -1;
+      forced_end[r]     = -1;
+      forced_next[r]    = UNIT_NONE;
+      last_set[r]       = -1;
       rank_worst[r]     = -1;
       over_threshold[r] = 0;
       asserted[r]       = 0;
@@ -226,23 +235,49 @@ class tb_prac_model;
   // ===========================================================================
   // REFab and REFsb
   // ===========================================================================
-  // A refresh of the rank moves that rank's bound to two cycles after the
-  // refresh ends (a REFab inside tRFC1 at the fall, or the unit of a forced
-  // refresh claim). The model cannot tell a forced refresh from another, so
-  // every refresh of the rank is accepted here.
-  function void refresh(dram_cmd_t c, int t_rfc);
-    ref_cycle[c.rank]   = c.cycle;
-    ref_end_nck[c.rank] = c.nck + t_rfc;
+  // The REFab in progress at the episode start (on the bus by a + 2) and the
+  // unit of a forced claim held at a move the rank's bound. A refresh decided
+  // at or after a is abandoned unless forced, so the first unit after a + 2 is
+  // taken as the forced one: one REFab, or REFsb in bank index order up to the
+  // last index. A refresh after that unit moves nothing.
+  function void refresh(dram_cmd_t c, int t_rfc, int t_rp);
+    longint ends;
+    bit     same_bank;
+    bit     continues;
+
+    ends      = c.cycle + (t_rfc + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE;
+    same_bank = (c.cmd == CMD_REFSB);
+
+    if (rank_due[c.rank] && c.cycle > rank_fall[c.rank] + ALERT_DETECT + 2) begin
+      if (forced_next[c.rank] == UNIT_NONE) begin
+        continues = !same_bank || c.ba == 0 || last_set[c.rank] == c.ba - 1;
+      end else begin
+        continues = same_bank && forced_next[c.rank] == c.ba;
+      end
+      if (continues) begin
+        forced_end[c.rank]  = ends + (t_rp + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE + FORCED_EXEMPT;
+        forced_next[c.rank] = same_bank ? c.ba + 1 : UNIT_DONE;
+      end else begin
+        forced_next[c.rank] = UNIT_DONE;
+      end
+    end
+
+    if (same_bank) begin
+      last_set[c.rank] = c.ba;
+    end else begin
+      refab_cycle[c.rank] = c.cycle;
+      refab_end[c.rank]   = ends;
+    end
   endfunction
 
   function longint rank_deadline(int rank);
     longint bound;
-    longint ref_end;
     bound = rank_fall[rank] + ABO_WINDOW;
-    if (ref_end_nck[rank] >= 0 && ref_end_nck[rank] > rank_fall[rank] * NCK_PER_CYCLE) begin
-      ref_end = (ref_end_nck[rank] + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE + REF_EXEMPT_CYCLES;
-      if (ref_end > bound) bound = ref_end;
+    if (refab_cycle[rank] >= 0 && refab_cycle[rank] <= rank_fall[rank] + ALERT_DETECT + 2 &&
+        refab_end[rank] + REFAB_EXEMPT > bound) begin
+      bound = refab_end[rank] + REFAB_EXEMPT;
     end
+    if (forced_end[rank] > bound) bound = forced_end[rank];
     return bound;
   endfunction
 
@@ -269,6 +304,8 @@ class tb_prac_model;
           rank_due[r]    = 1;
           rank_waived[r] = 0;
           rank_fall[r]   = fall_cycle;
+          forced_end[r]  = -1;
+          forced_next[r] = UNIT_NONE;
         end
       end
     end

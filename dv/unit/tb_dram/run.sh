@@ -29,6 +29,8 @@ tests+=(
   "alert_late_rfm" "alert_act_window +DRAM_RFM_NEEDED=2"
   "abo_delay +DRAM_ABO_DELAY=3" "reset_keeps_state"
   "alert_rank_ok" "alert_rank_late" "alert_rank_refab" "alert_rank_refab_late"
+  "alert_rank_forced" "alert_rank_forced_late" "alert_rank_two_refab"
+  "alert_rank_sb" "alert_rank_sb_late" "alert_rank_sb_extra"
 )
 
 for entry in "${tests[@]}"; do

@@ -1094,48 +1094,84 @@ module tb_tb_dram;
     if (u_dram.rfm_count() != 4) fail("RFM count differs");
   endtask
 
-  // First RFMab of each rank: 63 cycles, or two cycles after a refresh of the rank ends
+  // First RFMab of each rank: 63 cycles, one cycle after a REFab in progress at the episode
+  // start, or tRP and two cycles after the forced unit that follows it
   task automatic alert_rank_test(string name);
+    localparam int REFAB_CYCLES = 104;  // 826 nCK
+    localparam int REFSB_CYCLES = 46;  // 364 nCK
+    localparam int TRP_CYCLES = 6;  // 45 nCK
     longint fall;
     longint ref_cycle;
-    bit     with_ref;
+    longint last_ref;
+    bit     late;
 
-    with_ref = (name == "alert_rank_refab" || name == "alert_rank_refab_late");
+    late = name.len() > 5 && name.substr(name.len() - 5, name.len() - 1) == "_late";
     hammer(0, 2, 1, 40, 63);
     base = cyc;
     ref_cycle = cyc;
-    if (with_ref) maint(CMD_REFAB, 1);
+    if (name.substr(0, 15) == "alert_rank_refab") maint(CMD_REFAB, 1);
+    if (name.substr(0, 12) == "alert_rank_sb") maint(CMD_REFSB, 1, 1);
     at(2);
     act(0, 2, 1, 40);
     at(4);
     check_falls(1);
     fall = fall_cycles[0];
     base = fall;
+
+    // Refreshes of rank 1 after fall + 5, the first unit of them taken as forced,
+    // REFsb 1 before the fall and 2 and 3 after it making one unit
+    last_ref = ref_cycle;
+    if (name.substr(0, 16) == "alert_rank_forced" || name == "alert_rank_two_refab") begin
+      at(ALERT_DETECT + 3);
+      maint(CMD_REFAB, 1);
+      last_ref = cyc;
+    end
+
     at(14);
     pre(0, 2, 1);
     at(21);
     maint(CMD_RFMAB, 0);
+    if (name.substr(0, 12) == "alert_rank_sb") begin
+      at(24);
+      maint(CMD_REFSB, 1, 2);
+      at(27);
+      maint(CMD_REFSB, 1, 3);
+      last_ref = cyc;
+      if (name == "alert_rank_sb_extra") begin
+        at(30);
+        maint(CMD_REFSB, 1, 0);
+        last_ref = cyc;
+        late = 1;
+      end
+    end
+    if (name == "alert_rank_two_refab") begin
+      base = last_ref;
+      at(REFAB_CYCLES);
+      maint(CMD_REFAB, 1);
+      last_ref = cyc;
+      late = 1;
+    end
+
+    // A refresh that moves nothing makes the RFMab at its own limit late
+    base = last_ref;
     case (name)
-      "alert_rank_ok": begin
-        at(ABO_WINDOW);
-        maint(CMD_RFMAB, 1);
+      "alert_rank_ok", "alert_rank_late": begin
+        base = fall;
+        at(ABO_WINDOW + late);
       end
-      "alert_rank_late": begin
-        expect_err["ALERT RFM rank"] = 1;
-        at(ABO_WINDOW + 1);
-        maint(CMD_RFMAB, 1);
+      "alert_rank_refab", "alert_rank_refab_late": at(REFAB_CYCLES + REFAB_EXEMPT + late);
+      "alert_rank_forced", "alert_rank_forced_late", "alert_rank_two_refab": begin
+        at(REFAB_CYCLES + TRP_CYCLES + FORCED_EXEMPT + (name == "alert_rank_forced_late"));
       end
-      "alert_rank_refab", "alert_rank_refab_late": begin
-        // REFab of 826 nCK in cycle x at phase 4 ends in cycle x + 104
-        base = ref_cycle;
-        at(104 + REF_EXEMPT_CYCLES + ((name == "alert_rank_refab_late") ? 1 : 0));
-        maint(CMD_RFMAB, 1);
-        if (name == "alert_rank_refab_late") expect_err["ALERT RFM rank"] = 1;
+      "alert_rank_sb", "alert_rank_sb_late", "alert_rank_sb_extra": begin
+        at(REFSB_CYCLES + TRP_CYCLES + FORCED_EXEMPT + (name == "alert_rank_sb_late"));
       end
       default: fail($sformatf("unknown ALERT rank test %s", name));
     endcase
+    maint(CMD_RFMAB, 1);
+    if (late) expect_err["ALERT RFM rank"] = 1;
     base = fall;
-    at(300);
+    at(400);
   endtask
 
   // An open bank and a pending ALERT survive a controller reset, and the episode gets no bound
