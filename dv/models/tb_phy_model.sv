@@ -93,14 +93,25 @@ class tb_phy_model;
   // ===========================================================================
   // One controller cycle of DFI
   // ===========================================================================
+  // Transfers due before this cycle, or in it with the enable low, are reported and dropped
+  function void drop_missed(ref phy_xfer_t expect_q[$], input string rule, input string signal,
+                            input longint cycle, input bit enable);
+    while (expect_q.size() > 0 && expect_q[0].due < cycle) begin
+      log.violation(rule, {"no ", signal}, cmd_text(expect_q[0].cmd), $sformatf(
+                    "expected in cycle %0d", expect_q[0].due));
+      void'(expect_q.pop_front());
+    end
+    if (!enable && expect_q.size() > 0 && expect_q[0].due == cycle) begin
+      log.violation(rule, {"no ", signal}, cmd_text(expect_q[0].cmd), $sformatf(
+                    "expected in cycle %0d", cycle));
+      void'(expect_q.pop_front());
+    end
+  endfunction
+
   function void step(longint cycle, bit wr_en, burst_data_t wr_data, burst_mask_t wr_mask,
                      bit rd_en);
     // Write data
-    while (wr_expect.size() > 0 && wr_expect[0].due < cycle) begin
-      log.violation("wrdata", "no wrdata_en", cmd_text(wr_expect[0].cmd), $sformatf(
-                    "expected in cycle %0d", wr_expect[0].due));
-      void'(wr_expect.pop_front());
-    end
+    drop_missed(wr_expect, "wrdata", "wrdata_en", cycle, wr_en);
     if (wr_en) begin
       if (wr_expect.size() > 0 && wr_expect[0].due == cycle) begin
         store(wr_expect[0], wr_data, wr_mask);
@@ -109,18 +120,10 @@ class tb_phy_model;
         log.violation("wrdata", "wrdata_en", "none", $sformatf("no WR %0d cycles earlier", t_wrdata
                       ));
       end
-    end else if (wr_expect.size() > 0 && wr_expect[0].due == cycle) begin
-      log.violation("wrdata", "no wrdata_en", cmd_text(wr_expect[0].cmd), $sformatf(
-                    "expected in cycle %0d", cycle));
-      void'(wr_expect.pop_front());
     end
 
     // Read enable
-    while (rd_expect.size() > 0 && rd_expect[0].due < cycle) begin
-      log.violation("rddata_en", "no rddata_en", cmd_text(rd_expect[0].cmd), $sformatf(
-                    "expected in cycle %0d", rd_expect[0].due));
-      void'(rd_expect.pop_front());
-    end
+    drop_missed(rd_expect, "rddata_en", "rddata_en", cycle, rd_en);
     if (rd_en) begin
       if (rd_expect.size() > 0 && rd_expect[0].due == cycle) begin
         returns.push_back('{due: cycle + rdlat,
@@ -132,10 +135,6 @@ class tb_phy_model;
                       "no RD %0d cycles earlier", t_rddata_en));
         returns.push_back('{due: cycle + rdlat, data: '0});
       end
-    end else if (rd_expect.size() > 0 && rd_expect[0].due == cycle) begin
-      log.violation("rddata_en", "no rddata_en", cmd_text(rd_expect[0].cmd), $sformatf(
-                    "expected in cycle %0d", cycle));
-      void'(rd_expect.pop_front());
     end
 
     // Read data for the next cycle

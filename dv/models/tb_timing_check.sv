@@ -153,8 +153,8 @@ class tb_timing_check;
       CMD_PRE, CMD_PREA, CMD_PRESB: precharge(c);
       CMD_REFAB, CMD_RFMAB:         refresh_all(c);
       CMD_REFSB:                    refresh_same_bank(c);
-      CMD_RD, CMD_RDA:              read(c);
-      CMD_WR, CMD_WRA:              write(c);
+      CMD_RD, CMD_RDA,
+      CMD_WR, CMD_WRA:              column(c);
       default:                      ;
     endcase
   endfunction
@@ -300,7 +300,7 @@ class tb_timing_check;
     return 1;
   endfunction
 
-  function void read(dram_cmd_t c);
+  function void column(dram_cmd_t c);
     int bank;
     int other_rank;
     bit was_open;
@@ -309,43 +309,35 @@ class tb_timing_check;
     other_rank = 1 - c.rank;
     was_open   = column_open(c, bank);
 
-    spacing(c, rd_bg[c.rank][c.bg], t_ccd_l, "tCCD_L");
-    spacing(c, latest_other(rd_bg[c.rank], c.bg), t_ccd_s, "tCCD_S");
-    spacing(c, wr_bg[c.rank][c.bg], t_cwl + BURST_NCK + t_wtr_l, "tWTR_L");
-    spacing(c, latest_other(wr_bg[c.rank], c.bg), t_cwl + BURST_NCK + t_wtr_s, "tWTR_S");
-    spacing(c, latest_any(rd_bg[other_rank]), t_rdrd_dr, "tRDRD_dr");
-    spacing(c, latest_any(wr_bg[other_rank]), t_wrrd_dr, "tWRRD_dr");
+    if (is_read_cmd(c.cmd)) begin
+      spacing(c, rd_bg[c.rank][c.bg], t_ccd_l, "tCCD_L");
+      spacing(c, latest_other(rd_bg[c.rank], c.bg), t_ccd_s, "tCCD_S");
+      spacing(c, wr_bg[c.rank][c.bg], t_cwl + BURST_NCK + t_wtr_l, "tWTR_L");
+      spacing(c, latest_other(wr_bg[c.rank], c.bg), t_cwl + BURST_NCK + t_wtr_s, "tWTR_S");
+      spacing(c, latest_any(rd_bg[other_rank]), t_rdrd_dr, "tRDRD_dr");
+      spacing(c, latest_any(wr_bg[other_rank]), t_wrrd_dr, "tWRRD_dr");
 
-    dq_burst(c, c.nck + t_cl);
+      dq_burst(c, c.nck + t_cl);
 
-    rd_cmd[bank]        = c;
-    rd_bg[c.rank][c.bg] = c;
-    if (c.cmd == CMD_RDA && was_open) begin
-      auto_precharge(c, bank, c.nck + t_rtp);
-    end
-  endfunction
+      rd_cmd[bank]        = c;
+      rd_bg[c.rank][c.bg] = c;
+      if (c.cmd == CMD_RDA && was_open) begin
+        auto_precharge(c, bank, c.nck + t_rtp);
+      end
+    end else begin
+      spacing(c, wr_bg[c.rank][c.bg], t_ccd_l_wr, "tCCD_L_WR");
+      spacing(c, latest_other(wr_bg[c.rank], c.bg), t_ccd_s, "tCCD_S");
+      spacing(c, latest_any(rd_bg[c.rank]), t_rtw, "tRTW");
+      spacing(c, latest_any(wr_bg[other_rank]), t_wrwr_dr, "tWRWR_dr");
+      spacing(c, latest_any(rd_bg[other_rank]), t_rdwr_dr, "tRDWR_dr");
 
-  function void write(dram_cmd_t c);
-    int bank;
-    int other_rank;
-    bit was_open;
+      dq_burst(c, c.nck + t_cwl);
 
-    bank       = bank_of(c.rank, c.bg, c.ba);
-    other_rank = 1 - c.rank;
-    was_open   = column_open(c, bank);
-
-    spacing(c, wr_bg[c.rank][c.bg], t_ccd_l_wr, "tCCD_L_WR");
-    spacing(c, latest_other(wr_bg[c.rank], c.bg), t_ccd_s, "tCCD_S");
-    spacing(c, latest_any(rd_bg[c.rank]), t_rtw, "tRTW");
-    spacing(c, latest_any(wr_bg[other_rank]), t_wrwr_dr, "tWRWR_dr");
-    spacing(c, latest_any(rd_bg[other_rank]), t_rdwr_dr, "tRDWR_dr");
-
-    dq_burst(c, c.nck + t_cwl);
-
-    wr_cmd[bank]        = c;
-    wr_bg[c.rank][c.bg] = c;
-    if (c.cmd == CMD_WRA && was_open) begin
-      auto_precharge(c, bank, c.nck + t_cwl + BURST_NCK + t_wr);
+      wr_cmd[bank]        = c;
+      wr_bg[c.rank][c.bg] = c;
+      if (c.cmd == CMD_WRA && was_open) begin
+        auto_precharge(c, bank, c.nck + t_cwl + BURST_NCK + t_wr);
+      end
     end
   endfunction
 
