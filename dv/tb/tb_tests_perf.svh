@@ -11,7 +11,8 @@ localparam real PERF_SHARE_TOL     = 0.10;
 localparam int  PERF_BUDGET_SPEC   = 16;
 localparam int  PERF_WINDOW_REFI   = 16;
 localparam int  PERF_WARMUP        = 2000;
-localparam int  PERF_ID_SLACK      = 160;
+localparam int  PERF_ID_READ       = 30;
+localparam int  PERF_HOLD_CYCLES   = 20;
 localparam int  PERF_MODE_HOLD     = 16;
 
 // =============================================================================
@@ -1032,12 +1033,13 @@ endtask
 // Domain 0 reads new rows of one bank with a small budget, so its reads wait
 // for the next interval. Domain 1 reads with the same ID and with an ID of its
 // own. A read of domain 1 on the shared ID may wait for the R beat ahead of
-// it, and past that point it must return within PERF_ID_SLACK cycles, which
-// covers an unloaded read, one refresh and one row cycle, plus the ABO term
-// of the starvation bound when ALERT episodes are injected. Every request
-// must complete. The knobs are +SIT_BUDGET=N, +SIT_SAME_BANK=1,
-// +SIT_POSTPONE=N, +SIT_PULLIN=N, +SIT_ALERT=N (an ALERT raised every N
-// cycles, ranks alternating) and +SIT_PERIODIC=1.
+// it, and past that point it must return within the refresh run that the
+// maintenance specification allows on its rank, followed by an unloaded read
+// and one row cycle (PERF_ID_READ), plus the ABO term of the starvation bound
+// when ALERT episodes are injected. Every request must complete. The knobs
+// are +SIT_BUDGET=N, +SIT_SAME_BANK=1, +SIT_POSTPONE=N, +SIT_PULLIN=N,
+// +SIT_ALERT=N (an ALERT raised every N cycles, ranks alternating) and
+// +SIT_PERIODIC=1.
 longint signed sit_alert_stop;
 
 // Raise ALERT_n on one rank through the DRAM model, so that its release rules
@@ -1056,6 +1058,27 @@ task automatic perf_raise_alert(int rank, bit periodic_mode);
     mon.alert_wait   = 1'b0;
   end
 endtask
+
+// Longest time for which the refresh policy may hold one bank after the read
+// becomes ready, from the programmed timing.
+function automatic int unsigned perf_refresh_run();
+  int unsigned entry;
+  int unsigned refresh;
+  int unsigned units;
+  int unsigned run;
+  entry = PERF_HOLD_CYCLES + 2 +
+      perf_cycles_of(cfg_timing.t_cwl + NCK_PER_CYCLE + cfg_timing.t_wr) +
+      perf_cycles_of(cfg_timing.t_rp) + 1;
+  if (cfg_same_bank) begin
+    refresh = perf_cycles_of(cfg_timing.t_rfcsb) + (BANKS_PER_BG - 1) * (PERF_HOLD_CYCLES + 3);
+  end else begin
+    refresh = perf_cycles_of(cfg_timing.t_rfc1);
+  end
+  units = (cfg_ref_postpone == 0) ? 1 : ((cfg_ref_postpone > 4) ? 4 : int'(cfg_ref_postpone));
+  run   = entry + units * refresh;
+  if (longint'(2 * run) >= perf_refi()) run += refresh;
+  return run;
+endfunction
 
 task automatic t_shared_id_throttle();
   localparam int SHARED_ID = 5;
@@ -1117,7 +1140,7 @@ task automatic t_shared_id_throttle();
 
   worst = perf_worst(0, 0);
   bound = longint'(perf_bound(0));
-  slack = PERF_ID_SLACK;
+  slack = PERF_ID_READ + perf_refresh_run();
   if (alert_every != 0) slack += 63 + 17 + 255 + 6 + 4 * perf_cycles_of(cfg_timing.t_rfm);
   $display("shared_id_throttle: budget %0d, %s mode, %s refresh, postpone %0d, pull-in %0d, ALERT every %0d cycles",
            budget, periodic_mode ? "periodic" : "demand", cfg_same_bank ? "same-bank" : "all-bank",
@@ -1137,6 +1160,19 @@ task automatic t_shared_id_throttle();
           bound,
           worst
           ));
+    // After enable each rank owes P refresh units and stays urgent until it
+    // owes none, and only the other rank waits for a tRFC window, so one rank
+    // may run its whole catch-up back to back while the read waits. From the
+    // activation block the first REF takes at most HOLD_CYCLES for opened
+    // rows, 2 cycles for the last scheduler command, the write close, tRP and
+    // one lost arbitration. Every further REFab follows at tRFC1 because the
+    // banks stay closed, and the rank takes an ACT again when the last tRFC1
+    // ends, so the run is that entry plus P x tRFC1 (one unit for P = 0). In
+    // same-bank mode the read's bank set is held by its own tRFCsb in each
+    // unit and by the opened-row wait and REFsb of the three other sets. One
+    // more unit is added when the catch-up of both ranks can reach the first
+    // interval boundary, which adds one unit owed. At the reset timing with
+    // P = 4 in all-bank mode the run is 46 + 4 x 104 = 462 cycles.
     check(perf_worst_excess[SHARED_ID][1] <= slack, $sformatf(
           "read on the shared ID after the R beat ahead of it: expected within %0d cycles, seen %0d",
           slack,

@@ -128,16 +128,15 @@ fail CI. The other items are weaknesses or features that are not built yet.
   seen five cycles off its grid slot, a STALL counter differs from the reference model, and the DRAM
   model reports rule violations. The `prd_switch_*` and `prd_mode_traffic` tests of the same
   switches pass, so the two sets of tests disagree on the rules they check.
-- `shared_id_throttle` seed 1: a read on a shared ID waits behind the catch-up refreshes after
-  refresh is enabled, longer than the test allows. Budgets of 1 and 2, REFsb, postponement and
-  pull-in off, ALERT episodes and periodic mode (seeds 2 to 10) pass.
 - The formal starvation property (S4) is not decided by either engine at the small sizes, so it is
   left out of `make formal` in CI and is checked by simulation only (doc/formal.rst).
 - A domain outside its periodic phase can fill the write queue with a long write burst, because the
   long-burst admission and the write-full status look at budgets only.
 - The dependant of a throttled entry is the first later entry of another domain and is never
   replaced.
-- The per-rank ALERT check of the DRAM model cannot tell a forced refresh from an unforced one.
+- The per-rank ALERT check of the DRAM model takes the first refresh unit of a rank after the
+  episode start as forced, because the command bus does not show whether the controller held a
+  forced claim (doc/dram_model.rst, section 4.3).
 - `make pnr` lays the small build out unit by unit. No unit has been routed to completion yet, and
   the top-level test on the small-build netlist has not been run.
 - The current RTL has not been synthesized as a whole, so the synthesis figures above belong to the
