@@ -183,17 +183,18 @@ maintenance specification (sections 2 and 3.2):
   order up to index 3, the first of them at index 0 or at the index after the rank's previous
   REFsb. Every later refresh of the rank moves nothing.
 
-An unforced REFsb before a + 2 moves nothing, because it ends within fall + 63.
+A REFsb on the bus at or before a + 2 moves nothing by itself, because the RFM after it stays
+within fall + 63. It counts only as the start of a unit that continues after a + 2.
 
 The bus alone cannot show whether the unit after a + 2 was forced. A claim depends on the
 controller's refresh debt, on its own interval grid and on the window W, which is computed from
 the stop bound and the RFM count, and none of these is seen on the command bus. The check
 therefore accepts one such unit per fall as forced, and a refresh that starts after a + 2 without
 a claim passes when it is the first unit. That no unforced refresh starts after detection is
-checked by the maintenance tests of the top-level testbench and the controller's assertions, not
-by the model. A rank that is still owed its RFMab when the wire falls again keeps the earlier
-limit. A waiver given for a fall, or a controller reset, lifts the limit of both ranks for that
-fall.
+checked by the ALERT tests of the maintenance set in the top-level testbench, not by the model.
+
+A rank that is still owed its RFMab when the wire falls again keeps the earlier limit. A waiver
+given for a fall, or a controller reset, lifts the limit of both ranks for that fall.
 
 5 Configuration
 ===============
