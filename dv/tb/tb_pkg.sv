@@ -321,6 +321,21 @@ package tb_pkg;
       return (rd_q.size() == 0) && (wr_q.size() == 0);
     endfunction
 
+    // Next burst of one direction, held back by the gap of the one after it
+    function tb_axi_burst take(bit is_write, longint signed now);
+      tb_axi_burst b;
+      if (is_write) begin
+        b = wr_q.pop_front();
+        wr_outstanding++;
+        wr_hold_until = now + 1 + ((wr_q.size() != 0) ? longint'(wr_q[0].gap) : 0);
+      end else begin
+        b = rd_q.pop_front();
+        rd_outstanding++;
+        rd_hold_until = now + 1 + ((rd_q.size() != 0) ? longint'(rd_q[0].gap) : 0);
+      end
+      return b;
+    endfunction
+
     // Direct burst construction
     function tb_axi_burst make(bit is_write, addr_t addr, int unsigned beats, int unsigned size,
                                logic [1:0] burst, int unsigned id, int unsigned gap = 0,
@@ -803,11 +818,7 @@ package tb_pkg;
         int d;
         d = pick_domain(0, rd_seen);
         if (d >= 0) begin
-          tb_axi_master m;
-          m = master[d];
-          ar_cur = m.rd_q.pop_front();
-          m.rd_outstanding++;
-          m.rd_hold_until = now + 1 + ((m.rd_q.size() != 0) ? longint'(m.rd_q[0].gap) : 0);
+          ar_cur = master[d].take(1'b0, now);
           ar_must_take = honour_full && check_ar_take;
           ar_in_window = rd_full_hist[0][d];
           ar_next = (d + 1) % NUM_DOMAINS;
@@ -829,11 +840,7 @@ package tb_pkg;
         int d;
         d = pick_domain(1, wr_seen);
         if (d >= 0) begin
-          tb_axi_master m;
-          m = master[d];
-          aw_cur = m.wr_q.pop_front();
-          m.wr_outstanding++;
-          m.wr_hold_until = now + 1 + ((m.wr_q.size() != 0) ? longint'(m.wr_q[0].gap) : 0);
+          aw_cur = master[d].take(1'b1, now);
           aw_cur.special = burst_resp(aw_cur.addr, aw_cur.len, aw_cur.size, aw_cur.burst,
                                       dom_enabled[d]) != RESP_SET_OKAY;
           aw_must_take = aw_take_allowed(d);
