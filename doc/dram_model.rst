@@ -186,6 +186,10 @@ maintenance specification (sections 2 and 3.2):
 A REFsb on the bus at or before a + 2 moves nothing by itself, because the RFM after it stays
 within fall + 63. It counts only as the start of a unit that continues after a + 2.
 
+A REFab in progress and a forced claim exclude each other between the ranks, so for one fall only
+one rank can be extended. When both ranks have a refresh that would move the limit, only the rank
+whose refresh was on the bus first is extended, and the other rank keeps fall + 63.
+
 The bus alone cannot show whether the unit after a + 2 was forced. A claim depends on the
 controller's refresh debt, on its own interval grid and on the window W, which is computed from
 the stop bound and the RFM count, and none of these is seen on the command bus. The check
@@ -279,6 +283,9 @@ Test                        Expected result
 ``alert_rank_sb_late``      as above one cycle later, one ``ALERT RFM rank`` violation
 ``alert_rank_sb_extra``     a further REFsb 0 after the unit and the RFMab at the limit it would give,
                             one ``ALERT RFM rank`` violation
+``alert_rank_both``         REFab on rank 1 in progress and a REFab on rank 0 in cycle ``fall + 21``,
+                            each RFMab at the limit its refresh would give, one ``ALERT RFM rank``
+                            violation (rank 0) and one ``ALERT RFM`` violation
 ``alert_act_window``        one ``tABO_ACT`` violation
 ``abo_delay``               second ALERT only after three activations
 ``reset_keeps_state``       open bank and ALERT kept across a controller reset, late RFM not reported

@@ -50,6 +50,7 @@ class tb_prac_model;
   longint      refab_cycle    [  NUM_RANKS];
   longint      refab_end      [  NUM_RANKS];
   longint      forced_end     [  NUM_RANKS];
+  longint      forced_first   [  NUM_RANKS];
   int          forced_next    [  NUM_RANKS];
   int          last_set       [  NUM_RANKS];
   int          rank_worst     [  NUM_RANKS];
@@ -91,6 +92,7 @@ class tb_prac_model;
       refab_cycle[r]    = -1;
       refab_end[r]      = -1;
       forced_end[r]     = -1;
+      forced_first[r]   = -1;
       forced_next[r]    = UNIT_NONE;
       last_set[r]       = -1;
       rank_worst[r]     = -1;
@@ -255,6 +257,7 @@ class tb_prac_model;
         continues = same_bank && forced_next[c.rank] == c.ba;
       end
       if (continues) begin
+        if (forced_next[c.rank] == UNIT_NONE) forced_first[c.rank] = c.cycle;
         forced_end[c.rank]  = ends + (t_rp + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE + FORCED_EXEMPT;
         forced_next[c.rank] = same_bank ? c.ba + 1 : UNIT_DONE;
       end else begin
@@ -270,15 +273,37 @@ class tb_prac_model;
     end
   endfunction
 
-  function longint rank_deadline(int rank);
-    longint bound;
-    bound = rank_fall[rank] + ABO_WINDOW;
+  // Limit from the rank's own refreshes, and the cycle of the refresh that gives it
+  function longint refresh_limit(int rank, output longint from);
+    longint limit;
+    limit = rank_fall[rank] + ABO_WINDOW;
+    from  = -1;
     if (refab_cycle[rank] >= 0 && refab_cycle[rank] <= rank_fall[rank] + ALERT_DETECT + 2 &&
-        refab_end[rank] + REFAB_EXEMPT > bound) begin
-      bound = refab_end[rank] + REFAB_EXEMPT;
+        refab_end[rank] + REFAB_EXEMPT > limit) begin
+      limit = refab_end[rank] + REFAB_EXEMPT;
+      from  = refab_cycle[rank];
     end
-    if (forced_end[rank] > bound) bound = forced_end[rank];
-    return bound;
+    if (forced_end[rank] > limit) begin
+      limit = forced_end[rank];
+      if (from < 0) from = forced_first[rank];
+    end
+    return limit;
+  endfunction
+
+  // A refresh in progress and a forced claim exclude each other between the
+  // ranks, so for one fall only the rank whose refresh came first is extended
+  function longint rank_deadline(int rank);
+    longint limit;
+    longint from;
+    longint other_from;
+    int     other;
+    limit = refresh_limit(rank, from);
+    other = 1 - rank;
+    if (from >= 0 && rank_fall[other] == rank_fall[rank]) begin
+      void'(refresh_limit(other, other_from));
+      if (other_from >= 0 && other_from < from) limit = rank_fall[rank] + ABO_WINDOW;
+    end
+    return limit;
   endfunction
 
   // ===========================================================================
@@ -304,8 +329,9 @@ class tb_prac_model;
           rank_due[r]    = 1;
           rank_waived[r] = 0;
           rank_fall[r]   = fall_cycle;
-          forced_end[r]  = -1;
-          forced_next[r] = UNIT_NONE;
+          forced_end[r]   = -1;
+          forced_first[r] = -1;
+          forced_next[r]  = UNIT_NONE;
         end
       end
     end

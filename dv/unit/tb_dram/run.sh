@@ -30,7 +30,7 @@ tests+=(
   "abo_delay +DRAM_ABO_DELAY=3" "reset_keeps_state"
   "alert_rank_ok" "alert_rank_late" "alert_rank_refab" "alert_rank_refab_late"
   "alert_rank_forced" "alert_rank_forced_late" "alert_rank_two_refab"
-  "alert_rank_sb" "alert_rank_sb_late" "alert_rank_sb_extra"
+  "alert_rank_sb" "alert_rank_sb_late" "alert_rank_sb_extra" "alert_rank_both"
 )
 
 for entry in "${tests[@]}"; do

@@ -1109,7 +1109,7 @@ module tb_tb_dram;
     hammer(0, 2, 1, 40, 63);
     base = cyc;
     ref_cycle = cyc;
-    if (name.substr(0, 15) == "alert_rank_refab") maint(CMD_REFAB, 1);
+    if (name.substr(0, 15) == "alert_rank_refab" || name == "alert_rank_both") maint(CMD_REFAB, 1);
     if (name.substr(0, 12) == "alert_rank_sb") maint(CMD_REFSB, 1, 1);
     at(2);
     act(0, 2, 1, 40);
@@ -1130,7 +1130,22 @@ module tb_tb_dram;
     at(14);
     pre(0, 2, 1);
     at(21);
-    maint(CMD_RFMAB, 0);
+    if (name == "alert_rank_both") begin
+      // Rank 0 refreshes after fall + 5 while rank 1's REFab is in progress, so only rank 1
+      // is extended and no RFMab reaches the subchannel by fall + 63
+      maint(CMD_REFAB, 0);
+      last_ref = cyc;
+      base = ref_cycle;
+      at(REFAB_CYCLES + REFAB_EXEMPT);
+      maint(CMD_RFMAB, 1);
+      base = last_ref;
+      at(REFAB_CYCLES + TRP_CYCLES + FORCED_EXEMPT);
+      maint(CMD_RFMAB, 0);
+      expect_err["ALERT RFM"] = 1;
+      late = 1;
+    end else begin
+      maint(CMD_RFMAB, 0);
+    end
     if (name.substr(0, 12) == "alert_rank_sb") begin
       at(24);
       maint(CMD_REFSB, 1, 2);
@@ -1160,6 +1175,7 @@ module tb_tb_dram;
         at(ABO_WINDOW + late);
       end
       "alert_rank_refab", "alert_rank_refab_late": at(REFAB_CYCLES + REFAB_EXEMPT + late);
+      "alert_rank_both": ;
       "alert_rank_forced", "alert_rank_forced_late", "alert_rank_two_refab": begin
         at(REFAB_CYCLES + TRP_CYCLES + FORCED_EXEMPT + (name == "alert_rank_forced_late"));
       end
@@ -1168,7 +1184,7 @@ module tb_tb_dram;
       end
       default: fail($sformatf("unknown ALERT rank test %s", name));
     endcase
-    maint(CMD_RFMAB, 1);
+    if (name != "alert_rank_both") maint(CMD_RFMAB, 1);
     if (late) expect_err["ALERT RFM rank"] = 1;
     base = fall;
     at(400);
