@@ -124,9 +124,6 @@ fail CI. The other items are weaknesses or features that are not built yet.
 - The reference model ends every periodic hold when ALERT_n rises and does not turn a hold that is
   in force at a switch to demand mode into a demand episode, so the tests of that switch check the
   STALL count of the episode against the specification themselves.
-- `shared_id_throttle` seed 1: a read on a shared ID waits behind the catch-up refreshes after
-  refresh is enabled, longer than the test allows. Budgets of 1 and 2, REFsb, postponement and
-  pull-in off, ALERT episodes and periodic mode (seeds 2 to 10) pass.
 - The formal starvation property (S4) is proved only on a scheduler harness with one read and one
   write entry in two banks. With more entries it is not decided, and its bound of 60 cycles for five
   entries is checked by simulation only (doc/formal.rst).
@@ -134,7 +131,9 @@ fail CI. The other items are weaknesses or features that are not built yet.
   long-burst admission and the write-full status look at budgets only.
 - The dependant of a throttled entry is the first later entry of another domain and is never
   replaced.
-- The per-rank ALERT check of the DRAM model cannot tell a forced refresh from an unforced one.
+- The per-rank ALERT check of the DRAM model takes the first refresh unit of a rank after the
+  episode start as forced, because the command bus does not show whether the controller held a
+  forced claim (doc/dram_model.rst, section 4.3).
 - `make pnr` lays the small build out unit by unit. No unit has been routed to completion yet, and
   the top-level test on the small-build netlist has not been run.
 - The current RTL has not been synthesized as a whole, so the synthesis figures above belong to the
