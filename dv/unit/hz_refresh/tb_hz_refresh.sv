@@ -696,8 +696,8 @@ module tb_hz_refresh;
             // A rank inside tRFC1 at detection is served when it ends
             if (ref_was_ab[r] && ref_bus[r] <= fall_cycle + HOLD_FROM - 1 && cyc_of(
                     int'(ref_end_nck[r] - ROW_PHASE)
-                ) + 2 > limit) begin
-              limit = cyc_of(int'(ref_end_nck[r] - ROW_PHASE)) + 2;
+                ) + 1 > limit) begin
+              limit = cyc_of(int'(ref_end_nck[r] - ROW_PHASE)) + 1;
             end
             // A refresh past the postponement limit goes first
             if (forced_end[r] > limit) limit = forced_end[r];
