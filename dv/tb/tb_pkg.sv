@@ -82,13 +82,20 @@ package tb_pkg;
                                       int unsigned row, int unsigned col_idx);
     addr_t addr;
     addr = '0;
-    addr[8:6] = bg[2:0];
-    addr[14:9] = col_idx[5:0];
-    addr[16:15] = ba[1:0];
-    addr[17] = rank[0];
-    addr[33:18] = row[15:0];
+    addr[6 +: BG_W] = bg[BG_W-1:0];
+    addr[6+BG_W +: COL_BURST_W] = col_idx[COL_BURST_W-1:0];
+    addr[6+BG_W+COL_BURST_W +: BA_W] = ba[BA_W-1:0];
+    addr[6+BG_W+COL_BURST_W+BA_W] = rank[0];
+    addr[7+BG_W+COL_BURST_W+BA_W +: ROW_W] = row[ROW_W-1:0];
     return addr;
   endfunction
+
+  // Key of the reference model's outstanding requests per domain, bank and row
+  typedef struct packed {
+    domain_t          domain;
+    bank_idx_t        bank;
+    logic [ROW_W-1:0] row;
+  } pending_key_t;
 
   function automatic block_t block_of(addr_t addr);
     return addr[MEM_ADDR_W-1:6];

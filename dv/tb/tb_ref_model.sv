@@ -276,8 +276,8 @@ package tb_ref_pkg;
     longint unsigned grid_period;
 
     // Requests accepted at the port and not yet served, per domain, bank and row
-    int unsigned     rd_pending    [bit [25:0]];
-    int unsigned     wr_pending    [bit [25:0]];
+    int unsigned     rd_pending    [pending_key_t];
+    int unsigned     wr_pending    [pending_key_t];
     logic [ROW_W-1:0] open_row     [NUM_BANKS];
     bit              bank_open     [NUM_BANKS];
     bit              attribution_check;
@@ -635,12 +635,12 @@ package tb_ref_pkg;
     // -------------------------------------------------------------------------
     // Command trace
     // -------------------------------------------------------------------------
-    function bit [25:0] pending_key(domain_t domain, block_t block);
-      return {domain, block_bank(block), block[27:12]};
+    function pending_key_t pending_key(domain_t domain, block_t block);
+      return {domain, block_bank(block), block[BG_W+COL_BURST_W+BA_W+1 +: ROW_W]};
     endfunction
 
     static function bank_idx_t block_bank(block_t block);
-      return {block[11], block[2:0], block[10:9]};
+      return {block[BG_W+COL_BURST_W+BA_W], block[BG_W-1:0], block[BG_W+COL_BURST_W +: BA_W]};
     endfunction
 
     function void on_cmd(cmd_e cmd, logic trace_valid, domain_t domain);
@@ -697,7 +697,7 @@ package tb_ref_pkg;
     endfunction
 
     local function void serve_column(cmd_e cmd, domain_t domain, bank_idx_t bank);
-      bit [25:0] key;
+      pending_key_t key;
       if (!bank_open[bank]) return;
       key = {domain, bank, open_row[bank]};
       if (is_read_cmd(cmd)) begin
@@ -715,7 +715,7 @@ package tb_ref_pkg;
 
     // An ACT serves a request of its trace domain to that bank and row
     local function void check_act(domain_t domain, bank_idx_t bank, logic [ROW_W-1:0] row);
-      bit [25:0] key;
+      pending_key_t key;
       key = {domain, bank, row};
       attribution_acts++;
       if (!attribution_check) return;
@@ -730,10 +730,10 @@ package tb_ref_pkg;
     local function void check_pre(domain_t domain, bank_idx_t bank);
       if (!attribution_check) return;
       foreach (rd_pending[key]) begin
-        if (key[25:22] == domain && key[21:16] == bank && rd_pending[key] != 0) return;
+        if (key.domain == domain && key.bank == bank && rd_pending[key] != 0) return;
       end
       foreach (wr_pending[key]) begin
-        if (key[25:22] == domain && key[21:16] == bank && wr_pending[key] != 0) return;
+        if (key.domain == domain && key.bank == bank && wr_pending[key] != 0) return;
       end
       error($sformatf("PRE to bank %0d charged to domain %0d, which has no request to that bank",
                       bank, domain));

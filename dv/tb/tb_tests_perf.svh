@@ -157,7 +157,7 @@ endfunction
 initial perf_clear();
 
 function automatic int unsigned perf_addr_bank(addr_t addr);
-  return int'({addr[17], addr[8:6], addr[16:15]});
+  return int'({addr[6+BG_W+COL_BURST_W+BA_W], addr[6 +: BG_W], addr[6+BG_W+COL_BURST_W +: BA_W]});
 endfunction
 
 // Wait of a request as the scheduler specification counts it, restarted by
