@@ -38,5 +38,9 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
 
+# Hold is repaired with 20 ps to spare, because a fix made at the slow corner
+# alone left the fast corner a fraction of a picosecond short
+export HOLD_SLACK_MARGIN   = 20
+
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.55
