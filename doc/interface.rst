@@ -173,7 +173,8 @@ Three AW cases are outside the promise, because the status cannot show them:
   ``c - 1``, exceed ``WR_FULL_MARGIN``,
 * an AW that finds fewer free write queue entries than its beats, because the entries are shared
   by all domains and other domains hold them (3.4),
-* a good AW presented while a burst longer than the write cap streams (3.4).
+* a good AW presented while a long burst streams, long by the write cap live at its AW handshake
+  (3.4).
 
 A regulator that keeps the write caps of the enabled domains within the 32 write queue entries and
 sends bursts of at most ``WR_FULL_MARGIN`` beats meets only the third case.
@@ -249,7 +250,9 @@ write queue, WREADY following the free entries, and its entries are exempt from 
 budget until its last W beat is accepted. The exemption does not cover the periodic quota and the
 rotation phase (3.5), which bound the activations per bank between scheduled RFMs. While it streams
 no other AW is accepted unless it is an error burst, because a burst reserved behind the stream
-could otherwise take every entry that the stream needs.
+could otherwise take every entry that the stream needs. Whether a burst is long is decided in the
+cycle of its AW handshake, under the write cap that is live in that cycle. An AW that waits across
+an apply which lowers the cap can therefore be taken as a long burst.
 
 An accepted AW holds one of eight AW slots until its B handshake, and an AW that finds all eight in
 use waits.

@@ -240,6 +240,7 @@ package tb_pkg;
     int unsigned       gap;
     bit                aw_done;
     bit                special;
+    bit                stream;
     data_t             wdata    [$];
     strb_t             wstrb    [$];
 
@@ -756,6 +757,15 @@ package tb_pkg;
             stream_burst = aw_cur;
             stream_count++;
           end
+          // The controller decides at the handshake, under the write cap live
+          // then, whether a burst streams, so an AW that waits across an apply
+          // can become a stream. Around an apply wr_cap holds the smaller of
+          // the old and new caps, so every burst that may stream is counted.
+          if (!aw_cur.special && (aw_cur.beats() > wr_cap[aw_cur.domain] ||
+                                  aw_cur.beats() > WQ_DEPTH)) begin
+            aw_cur.stream = 1;
+            streams++;
+          end
           if (aw_in_window) aw_window_takes++;
           wr_owner[aw_cur.id].push_back(aw_cur);
           last_aw_take[aw_cur.domain] = now;
@@ -767,8 +777,8 @@ package tb_pkg;
       if (stream_ends) stream_burst = null;
       if (pins.wvalid && s.wready) begin
         w_beat++;
-        if (w_beat == w_cur.beats() && w_cur.beats() > wr_cap[w_cur.domain]) begin
-          if (streams != 0) streams--;
+        if (w_beat == w_cur.beats() && w_cur.stream) begin
+          streams--;
           stream_end = now;
         end
         if (w_beat == w_cur.beats()) begin
@@ -839,7 +849,6 @@ package tb_pkg;
           aw_must_take = aw_take_allowed(d);
           aw_in_window = wr_full_hist[0][d];
           if (aw_cur.special) special_writes++;
-          if (aw_cur.beats() > wr_cap[d]) streams++;
           aw_next = (d + 1) % NUM_DOMAINS;
           w_order.push_back(aw_cur);
         end
