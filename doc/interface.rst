@@ -242,17 +242,43 @@ domains.
 
 An AW is accepted only when its whole burst can be reserved, which is when both the domain's free
 write allowance (``WR_CAP`` minus its queued and reserved write entries) and the write queue's free
-entries cover the burst. WREADY then waits only for the AW. A burst longer than the domain's write
-cap, or longer than the 32 entries of the write queue, is accepted only when the domain has no
-queued or reserved writes and none of its (domain, bank) pairs is at budget (a pair at its periodic
-quota does not count, see 6.7). It streams through the
-write queue, WREADY following the free entries, and its entries are exempt from the activation
-budget until its last W beat is accepted. The exemption does not cover the periodic quota and the
-rotation phase (3.5), which bound the activations per bank between scheduled RFMs. While it streams
-no other AW is accepted unless it is an error burst, because a burst reserved behind the stream
-could otherwise take every entry that the stream needs. Whether a burst is long is decided in the
-cycle of its AW handshake, under the write cap that is live in that cycle. An AW that waits across
-an apply which lowers the cap can therefore be taken as a long burst.
+entries cover the burst. WREADY then waits only for the AW.
+
+A burst longer than the domain's write cap, or longer than the 32 entries of the write queue, is a
+long burst. It is accepted only when all of the following hold:
+
+* the domain has no queued or reserved writes,
+* none of the domain's (domain, bank) pairs is at its activation budget,
+* in periodic mode, in each rank that the burst covers, the domain is in its rotation phase, none
+  of its pairs in that rank was at its periodic quota in the previous cycle, and the rank's RFM
+  period has at least 2 x beats + ``PRD_QUIET`` cycles left.
+
+Whether a burst is long is decided in the cycle of its AW handshake, under the write cap that is
+live in that cycle. An AW that waits across an apply which lowers the cap can therefore be taken as
+a long burst. The ranks that a burst covers are those of its start address and of the start
+address plus AxLEN x 2^AxSIZE bytes, for every burst type. The time left in a period is counted
+from the cycle after the period starts (6.7), when the new phase and the cleared quotas are in
+force. In that first cycle a long burst may start whatever its length, so that a burst longer than
+the period still starts. Quota, phase and the time left only delay long bursts and never set
+``o_wr_domain_full``.
+
+An accepted long burst streams through the write queue, WREADY following the free entries, and its
+entries are exempt from the activation budget until its last W beat is accepted. The exemption does
+not cover the periodic quota and the rotation phase (3.5), which bound the activations per bank
+between scheduled RFMs. While it streams no other AW is accepted unless it is an error burst,
+because a burst reserved behind the stream could otherwise take every entry that the stream needs.
+
+The periodic condition keeps a stream from starting where its entries would be held. Such a stream
+would stop on W with the write queue full of its held entries, and every write behind it on the W
+channel would wait for its domain's next period in phase. A long AW that waits for its phase holds
+the AW channel instead and takes no write queue entry. With one AXI port the AWs behind it still
+wait, so a regulator that must keep other domains' writes moving presents a long burst only in its
+domain's phase, or splits it to the write cap. A stream that is still running when its period ends,
+or whose row is closed while its pair is at quota, is held like any other request and holds the W
+channel until its domain is in phase with quota left. Note that a row is closed by auto-precharge
+once no queued request hits it, and a stream whose W beats arrive one per cycle often leaves none,
+so it can take one ACT per bank for each column burst. A stream is therefore held in mid-burst
+when its domain's quota is below about beats / 8.
 
 An accepted AW holds one of eight AW slots until its B handshake, and an AW that finds all eight in
 use waits.

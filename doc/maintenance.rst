@@ -626,10 +626,16 @@ burst of ACTs between two periods.
 domain reaches its quota in some bank with its first ACT of each period, and
 with a rotation length above 1 it is off phase in one rank for most of the
 time. Counting either would hold ``o_wr_domain_full`` for most of every period
-and stop the domain's writes to open rows and to banks below quota. The front
-end therefore treats a domain at quota like any other domain when it decides
-on a long write burst, and the queue decides whether the burst's exemption
-covers quota and phase throttling.
+and stop the domain's writes to open rows and to banks below quota. The write
+status therefore ignores quota and phase.
+
+The exemption of a long write burst covers the activation budget only, so the
+entries of a stream are held by quota and phase like any other. The front end
+takes ``o_off_phase``, ``o_at_quota`` and ``o_quota_clear`` for long bursts
+alone. Such a burst starts only in ranks where its domain is in phase, had no
+pair at quota in the previous cycle and has enough of the period left
+(section 3.4 of the interface document), because a stream that stops on held
+entries stops the W channel for every domain.
 
 ``hz_prac_quota_check`` sums, for each phase p below the live ROT_LEN, the live
 QUOTA of the enabled domains whose PHASE is p, four domains per partial sum in

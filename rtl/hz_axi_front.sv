@@ -48,9 +48,12 @@ module hz_axi_front
     output logic [NUM_DOMAINS-1:0] o_wr_domain_full,
 
     // Configuration
-    input ctrl_cfg_t                   i_ctrl,
-    input dom_cfg_t                    i_dom_cfg      [NUM_DOMAINS],
-    input logic      [NUM_DOMAINS-1:0] i_dom_at_budget,
+    input ctrl_cfg_t                             i_ctrl,
+    input dom_cfg_t                              i_dom_cfg      [NUM_DOMAINS],
+    input logic      [          NUM_DOMAINS-1:0] i_dom_at_budget,
+    input logic      [NUM_DOMAINS*NUM_BANKS-1:0] i_at_quota,
+    input logic      [NUM_RANKS*NUM_DOMAINS-1:0] i_off_phase,
+    input logic      [            NUM_RANKS-1:0] i_quota_clear,
 
     // Read enqueue
     output logic                       o_rd_enq_valid,
@@ -192,6 +195,12 @@ module hz_axi_front
       .i_dom_enable     (dom_enable),
       .i_dom_wr_cap     (dom_wr_cap),
       .i_dom_at_budget  (i_dom_at_budget),
+      .i_at_quota       (i_at_quota),
+      .i_off_phase      (i_off_phase),
+      .i_quota_clear    (i_quota_clear),
+      .i_periodic       (i_ctrl.periodic),
+      .i_prd_period     (i_ctrl.prd_period),
+      .i_prd_quiet      (i_ctrl.prd_quiet),
       .i_wr_full_margin (i_ctrl.wr_full_margin),
       .o_wr_domain_full (o_wr_domain_full),
       .o_wr_enq_valid   (o_wr_enq_valid),

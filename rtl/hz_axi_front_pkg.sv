@@ -20,6 +20,7 @@ package hz_axi_front_pkg;
   localparam int EXTENT_W = AXI_LEN_W + 7;
   localparam logic [SIZE_W-1:0] MAX_SIZE = 3'd6;
   localparam int BEATS_W = AXI_LEN_W + 1;
+  localparam int RANK_ADDR_BIT = 17;
   localparam int WDB_W = AXI_DATA_W + AXI_STRB_W;
 
   // An AR slot is counted full for o_rd_domain_full when this many or fewer are free
@@ -171,6 +172,28 @@ package hz_axi_front_pkg;
       return RESP_SLVERR;
     end
     return RESP_OKAY;
+  endfunction
+
+  // Ranks covered from the start address to start plus AxLEN beats of AxSIZE.
+  // A burst of at most 16 KiB moves rank bit 17 only by a carry through bits
+  // 16:15. WRAP and FIXED are taken as INCR, which can only add a rank.
+  function automatic logic [NUM_RANKS-1:0] burst_ranks(logic [AXI_ADDR_W-1:0] addr,
+                                                       logic [AXI_LEN_W-1:0] len,
+                                                       logic [SIZE_W-1:0] size);
+    logic [EXTENT_W-1:0] extent;
+    logic [  EXTENT_W:0] low_sum;
+    logic                first_rank;
+    logic                last_rank;
+    logic [NUM_RANKS-1:0] ranks;
+
+    extent = EXTENT_W'(len) << size;
+    low_sum = {1'b0, addr[EXTENT_W-1:0] & ~((EXTENT_W'(1'b1) << size) - 1'b1)} + {1'b0, extent};
+    first_rank = addr[RANK_ADDR_BIT];
+    last_rank = first_rank ^ (low_sum[EXTENT_W] && (&addr[RANK_ADDR_BIT-1:EXTENT_W]));
+    ranks = '0;
+    ranks[first_rank] = 1'b1;
+    ranks[last_rank] = 1'b1;
+    return ranks;
   endfunction
 
 endpackage

@@ -31,6 +31,12 @@ module hz_axi_front_wr
     input  logic [NUM_DOMAINS-1:0]               i_dom_enable,
     input  logic [NUM_DOMAINS-1:0][WQ_CNT_W-1:0] i_dom_wr_cap,
     input  logic [NUM_DOMAINS-1:0]               i_dom_at_budget,
+    input  logic [NUM_DOMAINS*NUM_BANKS-1:0]     i_at_quota,
+    input  logic [NUM_RANKS*NUM_DOMAINS-1:0]     i_off_phase,
+    input  logic [NUM_RANKS-1:0]                 i_quota_clear,
+    input  logic                                 i_periodic,
+    input  logic [CYC_W-1:0]                     i_prd_period,
+    input  logic [7:0]                           i_prd_quiet,
     input  logic [   WQ_CNT_W-1:0]               i_wr_full_margin,
     output logic [NUM_DOMAINS-1:0]               o_wr_domain_full,
 
@@ -83,6 +89,11 @@ module hz_axi_front_wr
   logic                         aw_long;
   logic                         aw_fits;
   logic                         aw_long_ok;
+  logic      [   NUM_RANKS-1:0] aw_ranks;
+  logic      [   NUM_RANKS-1:0] aw_rank_held;
+  logic      [   NUM_RANKS-1:0][NUM_DOMAINS-1:0] rank_quota_r;
+  logic      [   NUM_RANKS-1:0][CYC_W-1:0] period_age_r;
+  logic      [     CYC_W+1:0] stream_need;
   logic                         aw_accept;
   logic                         aw_reserve;
   aw_entry_t                    aw_push_entry;
@@ -159,7 +170,48 @@ module hz_axi_front_wr
   assign aw_fits    = !aw_long && (aw_beats <= beats_t'(dom_free[aw_domain])) &&
                       (aw_beats <= beats_t'(wq_free));
   assign aw_long_ok = aw_long && (reserved_r[aw_domain] == '0) &&
-                      (queued_r[aw_domain] == '0) && !i_dom_at_budget[aw_domain];
+                      (queued_r[aw_domain] == '0) && !i_dom_at_budget[aw_domain] &&
+                      !(|(aw_ranks & aw_rank_held));
+
+  // A stream's entries are held by quota and phase like any other, and a held
+  // stream stops the W channel for every domain, so a stream starts only in
+  // ranks where its domain is in phase, had no pair at quota, and has time
+  // left in the period for two cycles a beat and the quiet window. The quota
+  // bits are registered to keep the 1024-bit reduction off the AWREADY path.
+  assign aw_ranks = burst_ranks(i_axi_awaddr, i_axi_awlen, i_axi_awsize);
+  assign stream_need = (CYC_W + 2)'(aw_beats) * 2 + (CYC_W + 2)'(i_prd_quiet);
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      aw_rank_held[r] = i_off_phase[r*NUM_DOMAINS+int'(aw_domain)] || rank_quota_r[r][aw_domain] ||
+                        period_late(period_age_r[r]);
+    end
+  end
+
+  // The age runs from 0 in the cycle after each period start. A burst that
+  // needs more than a whole period may start at age 0.
+  function automatic logic period_late(logic [CYC_W-1:0] age);
+    return i_periodic && (age != '0) && (age < i_prd_period) &&
+           ((CYC_W + 2)'(age) + stream_need > (CYC_W + 2)'(i_prd_period));
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rank_quota_r <= '0;
+      period_age_r <= '1;
+    end else begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+          rank_quota_r[r][d] <= |i_at_quota[d*NUM_BANKS+r*BANKS_PER_RANK+:BANKS_PER_RANK];
+        end
+        if (i_quota_clear[r]) begin
+          period_age_r[r] <= '0;
+        end else if (period_age_r[r] != '1) begin
+          period_age_r[r] <= period_age_r[r] + 1'b1;
+        end
+      end
+    end
+  end
 
   assign o_axi_awready = i_rst_n && (int'(outstanding_r) < AW_DEPTH) &&
                          (aw_error || (!stream_active_r && (aw_fits || aw_long_ok)));

@@ -26,6 +26,39 @@ always @(posedge clk) begin
   prd_alert_prev = (dut_alert_n !== 1'b0);
 end
 
+// Write latency from AW presentation to B, for prd_long_burst
+typedef struct {
+  int            domain;
+  int            beats;
+  longint signed presented;
+  longint signed accepted;
+} prd_write_t;
+
+bit            prd_lb_on = 1'b0;
+longint signed prd_aw_since = -1;
+prd_write_t    prd_writes[NUM_IDS][$];
+prd_write_t    prd_done[$];
+longint signed prd_done_b[$];
+
+always @(posedge clk) begin
+  if (prd_lb_on && rst_n) begin
+    if (axi_awvalid && prd_aw_since < 0) prd_aw_since = cycle;
+    if (axi_awvalid && axi_awready) begin
+      prd_write_t w;
+      w.domain    = int'(axi_awuser);
+      w.beats     = int'(axi_awlen) + 1;
+      w.presented = prd_aw_since;
+      w.accepted  = cycle;
+      prd_writes[axi_awid].push_back(w);
+      prd_aw_since = -1;
+    end
+    if (axi_bvalid && axi_bready && prd_writes[axi_bid].size() != 0) begin
+      prd_done.push_back(prd_writes[axi_bid].pop_front());
+      prd_done_b.push_back(cycle);
+    end
+  end
+end
+
 class prd_tests;
 
   tb_ref_quota_pkg::tb_quota_cfg shadow;
@@ -983,6 +1016,93 @@ class prd_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // prd_long_burst: long write bursts of an off-phase domain
+  // ---------------------------------------------------------------------------
+  localparam int LB_DOMAIN = 0;
+  localparam int LB_PHASE = 2;
+
+  task t_prd_long_burst();
+    int            lengths[3] = '{64, 128, 192};
+    longint signed worst[NUM_DOMAINS];
+    longint signed hold;
+    int            long_done;
+    tb_rng         rng;
+    int            quota;
+
+    // LB_QUOTA sets the long-burst domain's quota, and ACT_CAP follows it
+    rng = new(seed + 89);
+    quota = 4;
+    void'($value$plusargs("LB_QUOTA=%d", quota));
+    if (quota + 1 > prd_cap) prd_cap = quota + 1;
+    watchdog_limit = 200000;
+    power_on();
+    quiet_domains();
+    shadow.periodic = 1;
+    shadow.rot_len  = 4;
+    use_domain(LB_DOMAIN, quota, LB_PHASE);
+    for (int d = 1; d < 4; d++) use_domain(d, 2, (d == 3) ? 3 : d - 1);
+    setup();
+    check(!prd_quota.live_at(cycle).over(), "long burst setting exceeds ACT_CAP");
+
+    // Traffic from period 1 of rank 0 on, in which the domain is off phase.
+    // Its bursts go to rank 0 only and are over its write cap of 8. The other
+    // domains write single beats, which no regulator lag can take past the
+    // status promise, so their AWs wait only for a stream or a full queue.
+    wait_cycle(origin() + prd_period + 50);
+    prd_lb_on = 1'b1;
+    for (int i = 0; i < 3; i++) begin
+      fabric.master[LB_DOMAIN].add(1, make_addr(0, 0, i, 500 + i, 0), lengths[i], 6, BURST_INCR,
+                                   LB_DOMAIN * 4 + i);
+    end
+    for (int d = 1; d < 4; d++) begin
+      for (int n = 0; n < 60; n++) begin
+        bit write;
+        write = rng.chance(50);
+        fabric.master[d].add(write, make_addr(rng.range(0, 1), rng.range(0, 7), rng.range(0, 3),
+                                              64 * d + rng.range(0, 3), rng.range(0, 60)),
+                             write ? 1 : rng.range(1, 4), 6, BURST_INCR, d * 4 + rng.range(0, 3),
+                             rng.range(0, 20));
+      end
+    end
+    drain(100000);
+    prd_lb_on = 1'b0;
+
+    // Every other domain's write is answered within its starvation threshold
+    // of being presented. Each long burst starts in a period of its domain's
+    // phase and is answered before that period ends.
+    foreach (worst[d]) worst[d] = 0;
+    hold = 0;
+    long_done = 0;
+    foreach (prd_done[i]) begin
+      prd_write_t w;
+      longint signed wait_cycles;
+      w = prd_done[i];
+      wait_cycles = prd_done_b[i] - w.presented;
+      if (wait_cycles > worst[w.domain]) worst[w.domain] = wait_cycles;
+      if (w.domain != LB_DOMAIN) begin
+        check(wait_cycles <= longint'(cfg_starve[w.domain]), $sformatf(
+              "write of domain %0d presented in cycle %0d answered after %0d cycles, threshold %0d",
+              w.domain, w.presented, wait_cycles, cfg_starve[w.domain]));
+      end else if (w.beats > int'(cfg_wr_cap[LB_DOMAIN])) begin
+        longint signed k;
+        k = prd_quota.period_of(0, w.accepted - 1);
+        long_done++;
+        if (w.accepted - w.presented > hold) hold = w.accepted - w.presented;
+        check(prd_quota.phase_number(k, shadow.rot_len) == LB_PHASE, $sformatf(
+              "long burst of %0d beats accepted in cycle %0d, rank 0 period %0d, off phase",
+              w.beats, w.accepted, k));
+        check(prd_done_b[i] < prd_quota.start_of(0, k + 1), $sformatf(
+              "long burst of %0d beats accepted in period %0d answered in cycle %0d, after the period ends in %0d",
+              w.beats, k, prd_done_b[i], prd_quota.start_of(0, k + 1)));
+      end
+    end
+    check(long_done == 3, $sformatf("expected 3 long bursts answered, seen %0d", long_done));
+    $display("prd_long_burst: worst AW-to-B wait of domains 0 to 3: %0d %0d %0d %0d cycles, long AW held up to %0d cycles",
+             worst[0], worst[1], worst[2], worst[3], hold);
+    void'(model_ok());
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   task run(string name, output bit handled);
@@ -996,6 +1116,7 @@ class prd_tests;
       "prd_switch_periodic": t_prd_switch_periodic();
       "prd_mode_traffic":    t_prd_mode_traffic();
       "prd_quota_over":      t_prd_quota_over();
+      "prd_long_burst":      t_prd_long_burst();
       default:               handled = 1'b0;
     endcase
   endtask

@@ -119,6 +119,9 @@ module tb_hz_axi_front;
   ctrl_cfg_t                    ctrl;
   dom_cfg_t                     dom_cfg         [NUM_DOMAINS];
   logic      [ NUM_DOMAINS-1:0] dom_at_budget;
+  logic      [NUM_DOMAINS*NUM_BANKS-1:0] at_quota;
+  logic      [NUM_DOMAINS*NUM_BANKS-1:0] at_quota_prev;
+  logic      [NUM_RANKS*NUM_DOMAINS-1:0] off_phase;
 
   logic                         rd_enq_valid;
   logic      [BLOCK_ADDR_W-1:0] rd_enq_addr;
@@ -187,6 +190,9 @@ module tb_hz_axi_front;
       .i_ctrl           (ctrl),
       .i_dom_cfg        (dom_cfg),
       .i_dom_at_budget  (dom_at_budget),
+      .i_at_quota       (at_quota),
+      .i_off_phase      (off_phase),
+      .i_quota_clear    ('0),
       .o_rd_enq_valid   (rd_enq_valid),
       .o_rd_enq_addr    (rd_enq_addr),
       .o_rd_enq_domain  (rd_enq_domain),
@@ -241,6 +247,7 @@ module tb_hz_axi_front;
   int room_off_dom = -1;  // domain whose room stays low
   int reset_cycles = 4;
   logic [NUM_DOMAINS-1:0] budget_doms = '0;  // domains whose at-budget flag toggles
+  logic [NUM_DOMAINS-1:0] periodic_doms = '0;  // domains whose quota and phase bits toggle
   bit check_first = 1'b0;
 
   // ===========================================================================
@@ -423,6 +430,15 @@ module tb_hz_axi_front;
     end
   endtask
 
+  // Rank of the first byte and of the first byte plus len beats of size
+  function automatic bit rank_touched(req_t r, int k);
+    longint unsigned first;
+    longint unsigned last;
+    first = r.addr & ~((longint'(1) << r.size) - 1);
+    last  = first + (longint'(r.len) << r.size);
+    return (((first >> 17) & 1) == k) || (((last >> 17) & 1) == k);
+  endfunction
+
   task automatic aw_accepted(req_t r);
     aw_t a;
     int  beats;
@@ -441,6 +457,16 @@ module tb_hz_axi_front;
         end
         if (dom_at_budget[r.dom]) begin
           fail($sformatf("long AW of domain %0d taken at budget", r.dom));
+        end
+        for (int k = 0; k < NUM_RANKS; k++) begin
+          if (!rank_touched(r, k)) continue;
+          if (off_phase[k*NUM_DOMAINS+r.dom]) begin
+            fail($sformatf("long AW of domain %0d taken off phase in rank %0d", r.dom, k));
+          end
+          if (|at_quota_prev[r.dom*NUM_BANKS+k*BANKS_PER_RANK+:BANKS_PER_RANK]) begin
+            fail($sformatf("long AW of domain %0d taken with a pair at quota in rank %0d", r.dom,
+                           k));
+          end
         end
         stat_long++;
       end else begin
@@ -821,6 +847,7 @@ module tb_hz_axi_front;
           (AW_SLOTS - aw_slots_used < AW_FULL_FREE);
     end
     full_known = rst_n;
+    at_quota_prev = at_quota;
 
     // -----------------------------------------------------------------------
     // Drivers
@@ -838,6 +865,8 @@ module tb_hz_axi_front;
       wdb_rd_valid  <= 1'b0;
       wr_free_valid <= 1'b0;
       dom_at_budget <= '0;
+      at_quota      <= '0;
+      off_phase     <= '0;
     end else begin
       // AR
       if (!arvalid || (arready && rst_n)) begin
@@ -952,9 +981,16 @@ module tb_hz_axi_front;
         rdb_due.delete(idx);
       end
 
-      // Activation budget flags
+      // Activation budget, quota and phase flags
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         dom_at_budget[d] <= budget_doms[d] && ($urandom_range(3) == 0);
+        for (int k = 0; k < NUM_RANKS; k++) begin
+          off_phase[k*NUM_DOMAINS+d] <= periodic_doms[d] && ($urandom_range(3) == 0);
+          for (int b = 0; b < BANKS_PER_RANK; b++) begin
+            at_quota[d*NUM_BANKS+k*BANKS_PER_RANK+b] <=
+                periodic_doms[d] && ($urandom_range(255) == 0);
+          end
+        end
       end
 
       // Write queue side
@@ -1112,6 +1148,7 @@ module tb_hz_axi_front;
       dom_cfg[d] = DOM_CFG_RESET;
     end
     budget_doms  = '0;
+    periodic_doms = '0;
     p_ar         = 100;
     p_aw         = 100;
     p_w          = 100;
@@ -1317,6 +1354,16 @@ module tb_hz_axi_front;
     budget_doms  = 16'h0002;
     wait_idle("long bursts");
     budget_doms  = '0;
+
+    // The same bursts against quota and phase bits of both ranks
+    for (int i = 0; i < 6; i++) begin
+      aw_q.push_back(make_req(2, 3, 64'h2000, 3, 6, 1));
+      aw_q.push_back(make_req(1, 4, 64'h1FE00 + 64'h20000 * longint'(i), 15 + 16 * i, 6, 1));
+      aw_q.push_back(make_req(1, 4, 64'h3000, 2, 6, 1));
+    end
+    periodic_doms = 16'h0002;
+    wait_idle("long bursts in periodic mode");
+    periodic_doms = '0;
     wr_delay_max = 20;
     random_backpressure();
     queue_random(0, 200, 3, 4, 40, 5);
