@@ -93,7 +93,10 @@ module hz_axi_front_wr
   logic      [   NUM_RANKS-1:0] aw_rank_held;
   logic      [   NUM_RANKS-1:0][NUM_DOMAINS-1:0] rank_quota_r;
   logic      [   NUM_RANKS-1:0][CYC_W-1:0] period_age_r;
-  logic      [     CYC_W+1:0] stream_need;
+  logic      [   NUM_RANKS-1:0][CYC_W-1:0] period_age_nxt;
+  logic      [   NUM_RANKS-1:0]            period_mid_r;
+  logic signed [ NUM_RANKS-1:0][CYC_W+1:0] period_room_r;
+  logic signed [     CYC_W+1:0] stream_need;
   logic                         aw_accept;
   logic                         aw_reserve;
   aw_entry_t                    aw_push_entry;
@@ -179,36 +182,46 @@ module hz_axi_front_wr
   // left in the period for two cycles a beat and the quiet window. The quota
   // bits are registered to keep the 1024-bit reduction off the AWREADY path.
   assign aw_ranks = burst_ranks(i_axi_awaddr, i_axi_awlen, i_axi_awsize);
-  assign stream_need = (CYC_W + 2)'(aw_beats) * 2 + (CYC_W + 2)'(i_prd_quiet);
+  assign stream_need = signed'({(CYC_W + 1)'(aw_beats), 1'b0});
 
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       aw_rank_held[r] = i_off_phase[r*NUM_DOMAINS+int'(aw_domain)] || rank_quota_r[r][aw_domain] ||
-                        period_late(period_age_r[r]);
+                        (i_periodic && period_mid_r[r] && (stream_need > $signed(period_room_r[r])));
     end
   end
 
   // The age runs from 0 in the cycle after each period start. A burst that
-  // needs more than a whole period may start at age 0.
-  function automatic logic period_late(logic [CYC_W-1:0] age);
-    return i_periodic && (age != '0) && (age < i_prd_period) &&
-           ((CYC_W + 2)'(age) + stream_need > (CYC_W + 2)'(i_prd_period));
-  endfunction
+  // needs more than a whole period may start at age 0. The room left after
+  // the quiet window is registered, so that only the compare with the burst
+  // length sits on the AWREADY path.
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (i_quota_clear[r]) begin
+        period_age_nxt[r] = '0;
+      end else if (period_age_r[r] != '1) begin
+        period_age_nxt[r] = period_age_r[r] + 1'b1;
+      end else begin
+        period_age_nxt[r] = period_age_r[r];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rank_quota_r <= '0;
-      period_age_r <= '1;
+      rank_quota_r  <= '0;
+      period_age_r  <= '1;
+      period_mid_r  <= '0;
+      period_room_r <= '0;
     end else begin
+      period_age_r <= period_age_nxt;
       for (int r = 0; r < NUM_RANKS; r++) begin
         for (int d = 0; d < NUM_DOMAINS; d++) begin
           rank_quota_r[r][d] <= |i_at_quota[d*NUM_BANKS+r*BANKS_PER_RANK+:BANKS_PER_RANK];
         end
-        if (i_quota_clear[r]) begin
-          period_age_r[r] <= '0;
-        end else if (period_age_r[r] != '1) begin
-          period_age_r[r] <= period_age_r[r] + 1'b1;
-        end
+        period_mid_r[r]  <= (period_age_nxt[r] != '0) && (period_age_nxt[r] < i_prd_period);
+        period_room_r[r] <= (CYC_W + 2)'(i_prd_period) - (CYC_W + 2)'(i_prd_quiet) -
+                            (CYC_W + 2)'(period_age_nxt[r]);
       end
     end
   end
