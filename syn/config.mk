@@ -38,9 +38,10 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
 
-# Hold is repaired with 20 ps to spare, because a fix made at the slow corner
-# alone left the fast corner a fraction of a picosecond short
-export HOLD_SLACK_MARGIN   = 20
+# Hold is repaired with 5 ps to spare, because repair to zero left the fast
+# corner a fraction of a picosecond short. A 20 ps margin ran out of the hold
+# buffers that the repair may insert.
+export HOLD_SLACK_MARGIN   = 5
 
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.55
