@@ -301,7 +301,9 @@ rule is exact:
   enters while the request's column command has not issued. Error reads are never dependants.
   Every such request is ordered behind the request, directly or through requests between them.
 * The dependant is fixed when it enters. Later requests to the block are not considered, even
-  when the dependant's own pair is held.
+  when the dependant's own pair is held. The request takes its dependant one cycle after the
+  dependant enters the queue, so it activates on the dependant's pair from the second cycle after
+  that entry at the earliest.
 * While the request is held and the dependant's pair is held by none of the three causes, the
   request is not held. Its PRE and ACT carry the dependant's domain in the trace field, and the ACT
   counts against the dependant's (domain, bank) pair and in the dependant's ``ACT`` counter. The
@@ -521,7 +523,8 @@ cross-rank column rules must be at most 16. T_FAW must be at most 40. ``T_WRDATA
 --------------------
 
 Each domain ``d`` has a block of shadow registers at 0x200 + 0x20 x d. The values take effect at
-the apply point (6.6).
+the apply point (6.6). The read split uses a new ``RD_CAP`` from the cycle after the copy, because
+the read room of each domain is registered.
 
 =======  ============  ======  ==========  ===============================================
 Offset   Name          Type    Reset       Fields

@@ -130,6 +130,10 @@ module hz_req_queue
   logic        [RQ_DEPTH-1:0] rq_follow_wr;
   logic        [WQ_DEPTH-1:0] wq_follow_rd;
   logic        [WQ_DEPTH-1:0] wq_follow_wr;
+  logic        [RQ_DEPTH-1:0] rq_follow_rd_r;
+  logic        [RQ_DEPTH-1:0] rq_follow_wr_r;
+  logic        [WQ_DEPTH-1:0] wq_follow_rd_r;
+  logic        [WQ_DEPTH-1:0] wq_follow_wr_r;
 
   // New entry state
   bank_idx_t                  query_bank     [  NUM_QUERY];
@@ -140,15 +144,21 @@ module hz_req_queue
   throttle_t                  wr_throttle;
   newcomer_t                  rd_new;
   newcomer_t                  wr_new;
+  newcomer_t                  rd_new_r;
+  newcomer_t                  wr_new_r;
   logic                       wr_exempt;
   logic        [  WAIT_W-1:0] rd_wait;
   logic        [  WAIT_W-1:0] wr_wait;
+  logic        [  WAIT_W-1:0] dom_wait       [NUM_DOMAINS];
   logic        [  TICK_W-1:0] tick_count_r;
-  logic                       tick;
+  logic                       tick_next;
 
   // Occupancy
   logic        [RQ_CNT_W-1:0] rd_dom_count_r [NUM_DOMAINS];
   logic        [WQ_CNT_W-1:0] wr_dom_count_r [NUM_DOMAINS];
+  logic        [RQ_CNT_W-1:0] rd_dom_count_nxt [NUM_DOMAINS];
+  logic     [NUM_DOMAINS-1:0] rd_dom_room_nxt;
+  logic     [NUM_DOMAINS-1:0] rd_dom_room_r;
   logic        [RQ_CNT_W-1:0] rq_count_r;
   logic        [WQ_CNT_W-1:0] wq_count_r;
   domain_t                    rd_free_domain;
@@ -342,8 +352,13 @@ module hz_req_queue
 
   // Wait budget in 16-cycle ticks. Two extra ticks keep the first tick's
   // unknown phase from setting starving before the threshold has passed.
-  assign rd_wait = WAIT_W'(i_dom_cfg[i_rd_enq_domain].starve[CYC_W-1:TICK_W]) + WAIT_W'(2'd2);
-  assign wr_wait = WAIT_W'(i_dom_cfg[i_wr_enq_domain].starve[CYC_W-1:TICK_W]) + WAIT_W'(2'd2);
+  // The sum is formed per domain so that the enqueue domain only selects.
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_wait
+    assign dom_wait[d] = WAIT_W'(i_dom_cfg[d].starve[CYC_W-1:TICK_W]) + WAIT_W'(2'd2);
+  end
+
+  assign rd_wait = dom_wait[i_rd_enq_domain];
+  assign wr_wait = dom_wait[i_wr_enq_domain];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -353,7 +368,8 @@ module hz_req_queue
     end
   end
 
-  assign tick = (tick_count_r == '1);
+  // The entries register the tick themselves, so it is decoded a cycle early
+  assign tick_next = (tick_count_r == ~TICK_W'(1'b1));
 
   // ===========================================================================
   // Entries behind older entries of their block
@@ -372,6 +388,26 @@ module hz_req_queue
   assign wq_follow_rd = ({WQ_DEPTH{rd_ordered}} & wq_rd_match & wq_pending) |
                         (wr_urgent ? wq_alloc : '0);
   assign wq_follow_wr = {WQ_DEPTH{wr_fire}} & wq_wr_match & wq_pending;
+
+  // The entries take the new requests of their block one cycle after the
+  // enqueue, to keep the enqueue path off the wait and dependant logic.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rq_follow_rd_r <= '0;
+      rq_follow_wr_r <= '0;
+      wq_follow_rd_r <= '0;
+      wq_follow_wr_r <= '0;
+      rd_new_r       <= '0;
+      wr_new_r       <= '0;
+    end else begin
+      rq_follow_rd_r <= rq_follow_rd;
+      rq_follow_wr_r <= rq_follow_wr;
+      wq_follow_rd_r <= wq_follow_rd;
+      wq_follow_wr_r <= wq_follow_wr;
+      rd_new_r       <= rd_new;
+      wr_new_r       <= wr_new;
+    end
+  end
 
   // ===========================================================================
   // Read entries
@@ -392,10 +428,10 @@ module hz_req_queue
         .i_alloc_throttle     (rd_throttle),
         .i_alloc_urgent       (1'b0),
         .i_alloc_wait         (rd_wait),
-        .i_follow_wr          (rq_follow_wr[e]),
-        .i_wr_new             (wr_new),
-        .i_follow_rd          (rq_follow_rd[e]),
-        .i_rd_new             (rd_new),
+        .i_follow_wr          (rq_follow_wr_r[e]),
+        .i_wr_new             (wr_new_r),
+        .i_follow_rd          (rq_follow_rd_r[e]),
+        .i_rd_new             (rd_new_r),
         .i_free               (rq_free[e]),
         .i_col_issue          (rq_issuing[e]),
         .i_col_done           (col_done),
@@ -415,7 +451,7 @@ module hz_req_queue
         .i_quota_clear        (i_quota_clear),
         .i_off_phase          (i_off_phase),
         .i_exempt_clear       (1'b0),
-        .i_tick               (tick),
+        .i_tick_next          (tick_next),
         .o_entry              (rq_entry[e]),
         .o_valid              (rq_valid[e]),
         .o_pending            (rq_pending[e]),
@@ -445,10 +481,10 @@ module hz_req_queue
         .i_alloc_throttle     (wr_throttle),
         .i_alloc_urgent       (wr_urgent),
         .i_alloc_wait         (wr_wait),
-        .i_follow_wr          (wq_follow_wr[e]),
-        .i_wr_new             (wr_new),
-        .i_follow_rd          (wq_follow_rd[e]),
-        .i_rd_new             (rd_new),
+        .i_follow_wr          (wq_follow_wr_r[e]),
+        .i_wr_new             (wr_new_r),
+        .i_follow_rd          (wq_follow_rd_r[e]),
+        .i_rd_new             (rd_new_r),
         .i_free               (wq_free[e]),
         .i_col_issue          (wq_issuing[e]),
         .i_col_done           (col_done),
@@ -468,7 +504,7 @@ module hz_req_queue
         .i_quota_clear        (i_quota_clear),
         .i_off_phase          (i_off_phase),
         .i_exempt_clear       (i_wr_exempt_clear),
-        .i_tick               (tick),
+        .i_tick_next          (tick_next),
         .o_entry              (wq_entry[e]),
         .o_valid              (wq_valid[e]),
         .o_pending            (wq_pending[e]),
@@ -517,14 +553,14 @@ module hz_req_queue
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         rd_dom_count_r[d] <= '0;
         wr_dom_count_r[d] <= '0;
+        rd_dom_room_r[d]  <= (i_dom_cfg[d].rd_cap != '0);
       end
     end else begin
       rq_count_r <= rq_count_r + RQ_CNT_W'(rd_fire) - RQ_CNT_W'(i_rd_free_valid);
       wq_count_r <= wq_count_r + WQ_CNT_W'(wr_fire) - WQ_CNT_W'(i_wr_free_valid);
+      rd_dom_count_r <= rd_dom_count_nxt;
+      rd_dom_room_r  <= rd_dom_room_nxt;
       for (int d = 0; d < NUM_DOMAINS; d++) begin
-        rd_dom_count_r[d] <= rd_dom_count_r[d] +
-            RQ_CNT_W'(rd_fire && (i_rd_enq_domain == domain_t'(d))) -
-            RQ_CNT_W'(i_rd_free_valid && (rd_free_domain == domain_t'(d)));
         wr_dom_count_r[d] <= wr_dom_count_r[d] +
             WQ_CNT_W'(wr_fire && (i_wr_enq_domain == domain_t'(d))) -
             WQ_CNT_W'(i_wr_free_valid && (wr_free_domain == domain_t'(d)));
@@ -532,9 +568,38 @@ module hz_req_queue
     end
   end
 
-  // Counts are registered, so a release shows in the room from the next cycle
+  // Read room is registered from the next count, so the front end's split
+  // pick starts at a flop. All three compares are formed ahead of the late
+  // enqueue and release selects. A cap change reaches the room one cycle
+  // after it takes effect.
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_rd_dom
+    logic              enters;
+    logic              leaves;
+    logic [RQ_CNT_W:0] count;
+    logic [RQ_CNT_W:0] cap;
+
+    assign enters = rd_fire && (i_rd_enq_domain == domain_t'(d));
+    assign leaves = i_rd_free_valid && (rd_free_domain == domain_t'(d));
+    assign count  = {1'b0, rd_dom_count_r[d]};
+    assign cap    = {1'b0, i_dom_cfg[d].rd_cap};
+
+    always_comb begin
+      if (enters && !leaves) begin
+        rd_dom_count_nxt[d] = rd_dom_count_r[d] + 1'b1;
+        rd_dom_room_nxt[d]  = (count + 1'b1) < cap;
+      end else if (leaves && !enters) begin
+        rd_dom_count_nxt[d] = rd_dom_count_r[d] - 1'b1;
+        rd_dom_room_nxt[d]  = count <= cap;
+      end else begin
+        rd_dom_count_nxt[d] = rd_dom_count_r[d];
+        rd_dom_room_nxt[d]  = count < cap;
+      end
+    end
+  end
+
+  assign o_rd_dom_room = rd_dom_room_r;
+
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_dom
-    assign o_rd_dom_room[d] = (rd_dom_count_r[d] < i_dom_cfg[d].rd_cap);
     assign o_wr_dom_at_cap[d] = (wr_dom_count_r[d] != '0) &&
                                 (wr_dom_count_r[d] >= i_dom_cfg[d].wr_cap);
   end
@@ -586,6 +651,22 @@ module hz_req_queue
       end
     end
     return 1'b1;
+  endfunction
+
+  logic [RQ_CNT_W-1:0] rd_cap_past_r[NUM_DOMAINS];
+
+  always_ff @(posedge i_clk) begin
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      rd_cap_past_r[d] <= i_dom_cfg[d].rd_cap;
+    end
+  end
+
+  function automatic logic [NUM_DOMAINS-1:0] rd_room_past();
+    logic [NUM_DOMAINS-1:0] room;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      room[d] = (rd_dom_count_r[d] < rd_cap_past_r[d]);
+    end
+    return room;
   endfunction
 
   function automatic logic dom_counts_match();
@@ -650,6 +731,14 @@ module hz_req_queue
   )) && (int'(wq_count_r) + int'(wq_free_count) == WQ_DEPTH));
   a_dom_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dom_counts_match());
+  a_rd_dom_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rd_dom_room == rd_room_past());
+
+  // The delayed wait minimum in the entries relies on this floor
+  a_new_wait_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (rd_wait >= WAIT_W'(2'd2)) && (wr_wait >= WAIT_W'(2'd2)));
 
   // Every open link names the live allocation it was made to
   a_links_live :

@@ -23,7 +23,7 @@ module hz_req_queue_entry
     input logic                     i_alloc_urgent,
     input logic        [WAIT_W-1:0] i_alloc_wait,
 
-    // New entries of the same block, behind this one
+    // New entries of the same block behind this one, a cycle after enqueue
     input logic      i_follow_wr,
     input newcomer_t i_wr_new,
     input logic      i_follow_rd,
@@ -55,7 +55,7 @@ module hz_req_queue_entry
     input logic      [            NUM_RANKS-1:0] i_quota_clear,
     input logic      [NUM_RANKS*NUM_DOMAINS-1:0] i_off_phase,
     input logic                                  i_exempt_clear,
-    input logic                                  i_tick,
+    input logic                                  i_tick_next,
 
     output entry_t                  o_entry,
     output logic                    o_valid,
@@ -118,6 +118,9 @@ module hz_req_queue_entry
   logic                     link_done;
   logic                     dep_wr;
   logic                     dep_rd;
+  logic                     tick_r;
+  logic        [WAIT_W-1:0] wait_min;
+  logic                     wait_out;
 
   assign bank = {addr_r.rank, addr_r.bg, addr_r.ba};
   assign rank = addr_r.rank;
@@ -137,6 +140,33 @@ module hz_req_queue_entry
   // A new write is older than a new read of the same cycle
   assign dep_wr = i_follow_wr && (i_wr_new.domain != domain_r);
   assign dep_rd = i_follow_rd && (i_rd_new.domain != domain_r);
+
+  // Own copy of the tick flop, so the tick net into the wait logic stays
+  // local to the entry.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tick_r <= 1'b0;
+    end else begin
+      tick_r <= i_tick_next;
+    end
+  end
+
+  // Wait in ticks, never longer than that of a newer entry behind it. The
+  // newer entry's wait is taken a cycle late, which gives the same count
+  // because a new wait is at least two ticks and the minimum is formed ahead
+  // of the tick, which it commutes with.
+  always_comb begin
+    wait_min = wait_r;
+    if (i_follow_wr && (i_wr_new.wait_ticks < wait_min)) begin
+      wait_min = i_wr_new.wait_ticks;
+    end
+    if (i_follow_rd && (i_rd_new.wait_ticks < wait_min)) begin
+      wait_min = i_rd_new.wait_ticks;
+    end
+  end
+
+  // A newer wait is never below two, so the count runs out on the own wait
+  assign wait_out = (wait_r == '0) || (tick_r && (wait_r == WAIT_W'(1'b1)));
 
   // A pair's throttle causes after this cycle's broadcasts. A set in the
   // cycle of its clear is the new period's own and survives it.
@@ -192,14 +222,9 @@ module hz_req_queue_entry
       exempt_nxt       = i_alloc_exempt;
       urgent_nxt       = i_alloc_urgent;
       wait_nxt         = i_alloc_wait;
-
-      // Only a read of the same cycle can be behind a new entry
-      dep_valid_nxt    = i_follow_rd && (i_rd_new.domain != i_alloc_domain);
-      dep_domain_nxt   = i_rd_new.domain;
-      dep_throttle_nxt = i_rd_new.throttle;
-      if (i_follow_rd && (i_rd_new.wait_ticks < wait_nxt)) begin
-        wait_nxt = i_rd_new.wait_ticks;
-      end
+      dep_valid_nxt    = 1'b0;
+      dep_domain_nxt   = '0;
+      dep_throttle_nxt = '0;
     end else begin
       // Release
       if (i_free) begin
@@ -241,25 +266,24 @@ module hz_req_queue_entry
         exempt_nxt = 1'b0;
       end
 
-      // First entry of another domain to join the block behind this one
-      if (pending_r && !dep_valid_r && (dep_wr || dep_rd)) begin
+      // First entry of another domain to join the block behind this one.
+      // It entered last cycle, so its throttle takes this cycle's broadcasts
+      // here, as its own entry does.
+      if (valid_r && !dep_valid_r && (dep_wr || dep_rd)) begin
         dep_valid_nxt    = 1'b1;
         dep_domain_nxt   = dep_wr ? i_wr_new.domain : i_rd_new.domain;
-        dep_throttle_nxt = dep_wr ? i_wr_new.throttle : i_rd_new.throttle;
+        dep_throttle_nxt = dep_wr ? throttle_update(i_wr_new.throttle, i_wr_new.domain) :
+                                    throttle_update(i_rd_new.throttle, i_rd_new.domain);
       end
       if (i_free) begin
         dep_valid_nxt = 1'b0;
       end
 
-      // Wait in ticks, never longer than that of a newer entry behind it
-      if (i_tick && (wait_r != '0)) begin
-        wait_nxt = wait_r - 1'b1;
-      end
-      if (i_follow_wr && (i_wr_new.wait_ticks < wait_nxt)) begin
-        wait_nxt = i_wr_new.wait_ticks;
-      end
-      if (i_follow_rd && (i_rd_new.wait_ticks < wait_nxt)) begin
-        wait_nxt = i_rd_new.wait_ticks;
+      // Wait count
+      if (tick_r && (wait_min != '0)) begin
+        wait_nxt = wait_min - 1'b1;
+      end else begin
+        wait_nxt = wait_min;
       end
     end
 
@@ -269,7 +293,7 @@ module hz_req_queue_entry
     dep_open     = dep_valid_nxt && !(|dep_throttle_nxt);
     blocked_nxt  = own_held && !dep_open;
     charge_nxt   = (own_held && dep_open) ? dep_domain_nxt : domain_nxt;
-    starving_nxt = pending_nxt && !blocked_nxt && (wait_nxt == '0);
+    starving_nxt = !i_alloc && pending_nxt && !blocked_nxt && wait_out;
   end
 
   // ===========================================================================
@@ -376,6 +400,19 @@ module hz_req_queue_entry
   a_dep_other_domain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                           dep_valid_r |-> (dep_domain_r != domain_r));
+
+  // Starving follows the wait count
+  a_wait_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !i_alloc |-> (wait_out == (wait_nxt == '0)));
+  a_starving_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   starving_r == (pending_r && !blocked_r && (wait_r == '0)));
+  a_new_wait_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (!i_alloc || (i_alloc_wait >= WAIT_W'(2'd2))) &&
+                   (!i_follow_wr || (i_wr_new.wait_ticks >= WAIT_W'(2'd2))) &&
+                   (!i_follow_rd || (i_rd_new.wait_ticks >= WAIT_W'(2'd2))));
 `endif
 
 endmodule

@@ -18,6 +18,7 @@ module tb_hz_req_queue;
   logic                        clk;
   logic                        rst_n;
   dom_cfg_t                    dom_cfg             [NUM_DOMAINS];
+  int                          rd_cap_seen         [NUM_DOMAINS];
 
   logic                        rd_enq_valid;
   logic      [      BLK_W-1:0] rd_enq_addr;
@@ -157,6 +158,8 @@ module tb_hz_req_queue;
     longint           deadline;
     bit               dep_valid;
     int               dep_domain;
+    bit               dep_seen;
+    int               dep_seen_domain;
   } model_entry_t;
 
   model_entry_t              rq_m        [ RQ_DEPTH];
@@ -472,13 +475,13 @@ module tb_hz_req_queue;
       fail($sformatf("counts %0d/%0d, expected %0d/%0d", rq_count, wq_count, rd_valid, wr_valid));
     end
     for (int d = 0; d < NUM_DOMAINS; d++) begin
-      if (rd_dom_room[d] !== (rd_dom[d] < int'(dom_cfg[d].rd_cap))) begin
+      if (rd_dom_room[d] !== (rd_dom[d] < rd_cap_seen[d])) begin
         fail($sformatf(
              "rd_dom_room[%0d] %0b with %0d reads, cap %0d",
              d,
              rd_dom_room[d],
              rd_dom[d],
-             dom_cfg[d].rd_cap
+             rd_cap_seen[d]
              ));
       end
       if (wr_dom_at_cap[d] !== ((wr_dom[d] != 0) && (wr_dom[d] >= int'(dom_cfg[d].wr_cap)))) begin
@@ -607,12 +610,13 @@ module tb_hz_req_queue;
   endfunction
 
   // Older pending entries of the new entry's block take it as a dependant if
-  // it is the first of another domain, and starve no later than it.
+  // it is the first of another domain, and starve no later than it. The
+  // dependant is taken one cycle after it enters.
   function automatic void note_entry(ref model_entry_t e, model_entry_t n);
     if (e.valid && !e.err && !e.issued && (e.addr == n.addr) && (e.seq < n.seq)) begin
-      if (!e.dep_valid && (e.domain != n.domain)) begin
-        e.dep_valid  = 1'b1;
-        e.dep_domain = n.domain;
+      if (!e.dep_valid && !e.dep_seen && (e.domain != n.domain)) begin
+        e.dep_seen        = 1'b1;
+        e.dep_seen_domain = n.domain;
       end
       if (n.deadline < e.deadline) begin
         e.deadline = n.deadline;
@@ -629,7 +633,21 @@ module tb_hz_req_queue;
     end
   endfunction
 
+  function automatic void take_dependant(ref model_entry_t e);
+    if (e.dep_seen && e.valid && !e.dep_valid) begin
+      e.dep_valid  = 1'b1;
+      e.dep_domain = e.dep_seen_domain;
+    end
+    e.dep_seen = 1'b0;
+  endfunction
+
   function automatic void model_update();
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      take_dependant(rq_m[e]);
+    end
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      take_dependant(wq_m[e]);
+    end
     if (st.wr_v) begin
       wq_m[taken_wr] = '{
           valid: 1'b1,
@@ -642,7 +660,9 @@ module tb_hz_req_queue;
           enq_cycle: cycle,
           deadline: cycle + longint'(dom_cfg[st.wr_d].starve),
           dep_valid: 1'b0,
-          dep_domain: 0
+          dep_domain: 0,
+          dep_seen: 1'b0,
+          dep_seen_domain: 0
       };
       seq_count++;
       note_newcomer(wq_m[taken_wr]);
@@ -659,7 +679,9 @@ module tb_hz_req_queue;
           enq_cycle: cycle,
           deadline: cycle + longint'(dom_cfg[st.rd_d].starve),
           dep_valid: 1'b0,
-          dep_domain: 0
+          dep_domain: 0,
+          dep_seen: 1'b0,
+          dep_seen_domain: 0
       };
       seq_count++;
       if (!st.rd_err) begin
@@ -725,9 +747,13 @@ module tb_hz_req_queue;
   // each from one process, so that the tests only set the stimulus.
   event checked;
 
+  // The read room is registered, so it follows the cap of the cycle before
   always @(posedge clk) begin
     taken_rd = int'(rd_enq_entry);
     taken_wr = int'(wr_enq_entry);
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      rd_cap_seen[d] = int'(dom_cfg[d].rd_cap);
+    end
     if (rst_n) begin
       model_update();
     end
@@ -1412,10 +1438,14 @@ module tb_hz_req_queue;
     at_budget_m[2*NUM_BANKS+BANK_A] = 1'b1;
     at_budget_m[2*NUM_BANKS+BANK_B] = 1'b1;
 
-    // Throttled write of domain 2, then domain 7 reads the block
+    // Throttled write of domain 2, then domain 7 reads the block. The write
+    // takes its dependant one cycle after the read has entered.
     enq_write(addr_x, 2, w_a);
     expect_true(wq_entry[w_a].throttle, "write of an at-budget pair not throttled");
     enq_read(addr_x, 7, r_v);
+    expect_true(wq_entry[w_a].throttle && (int'(wq_entry[w_a].charge) == 2),
+                "write borrowed before its dependant was taken");
+    idle(1);
     expect_true(!wq_entry[w_a].throttle, "write held although its dependant's pair is free");
     expect_true(int'(wq_entry[w_a].charge) == 7, "write not charged to its dependant");
     expect_true(!rq_entry[r_v].order_ok, "dependant read passed the write");
@@ -1480,6 +1510,8 @@ module tb_hz_req_queue;
     w_a     = int'(wr_enq_entry);
     r_a     = int'(rd_enq_entry);
     step();
+    expect_true(wq_entry[w_a].throttle, "write borrowed before its dependant was taken");
+    idle(1);
     expect_true(!wq_entry[w_a].throttle && (int'(wq_entry[w_a].charge) == 11),
                 "write does not borrow from a read of the same cycle");
     idle(2);
