@@ -288,12 +288,23 @@ module hz_req_queue_entry
     end
 
     // A held entry activates on the budget of its dependant while that
-    // domain's pair is free, and its row commands are charged there.
-    own_held     = (throttle_nxt.budget && !exempt_nxt) || throttle_nxt.quota || throttle_nxt.off;
-    dep_open     = dep_valid_nxt && !(|dep_throttle_nxt);
-    blocked_nxt  = own_held && !dep_open;
-    charge_nxt   = (own_held && dep_open) ? dep_domain_nxt : domain_nxt;
-    starving_nxt = !i_alloc && pending_nxt && !blocked_nxt && wait_out;
+    // domain's pair is free, and its row commands are charged there. A new
+    // entry has no dependant yet, so its view is taken straight from the
+    // allocation inputs to keep the late throttle lookup short.
+    if (i_alloc) begin
+      own_held     = (i_alloc_throttle.budget && !i_alloc_exempt) || i_alloc_throttle.quota ||
+                     i_alloc_throttle.off;
+      dep_open     = 1'b0;
+      blocked_nxt  = own_held;
+      charge_nxt   = i_alloc_domain;
+      starving_nxt = 1'b0;
+    end else begin
+      own_held     = (throttle_nxt.budget && !exempt_nxt) || throttle_nxt.quota || throttle_nxt.off;
+      dep_open     = dep_valid_nxt && !(|dep_throttle_nxt);
+      blocked_nxt  = own_held && !dep_open;
+      charge_nxt   = (own_held && dep_open) ? dep_domain_nxt : domain_nxt;
+      starving_nxt = pending_nxt && !blocked_nxt && wait_out;
+    end
   end
 
   // ===========================================================================
