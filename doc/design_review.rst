@@ -66,10 +66,14 @@ it. Tests that fail are named with their result and are listed in dv/known_issue
        write burst holds W, so the AXI port is held for up to an interval.
      - AR slots per domain with a round-robin splitter over domains below their cap. AW only with
        the whole burst reserved. A long burst only with no queued writes and no pair at budget,
-       exempt from throttling until its last beat. Domain-full outputs.
+       exempt from the budget until its last beat. In periodic mode a long burst also needs its
+       domain in phase, no pair at quota and room left in the RFM period, because the exemption
+       does not cover quotas. Domain-full outputs.
      - Top-level ``hammer_budget`` seed 2 (throttled multi-beat read and write bursts at weight 1
        against 8 for each victim, result in the README), ``domain_full`` and ``domain_full_rule``,
-       unit ``hz_axi_front`` ``t_long_burst`` and ``t_domain_full``.
+       ``prd_long_burst`` seeds 1 to 3, unit ``hz_axi_front`` ``t_long_burst`` and
+       ``t_domain_full``. A long burst that waits for its phase still holds AW for every domain
+       (README known issues).
    * - R7
      - high
      - ALERT_n released at the end of tRFM still reads low through the synchronizer, so a spurious
