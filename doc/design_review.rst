@@ -176,8 +176,8 @@ same columns as section 1.
      - Fixed per-domain quotas of ACTs per bank and RFM period with rotation phases on the grid
        (``DOM_PRD``, ``PRD_ROT``). The total cap per bank stays as the DRAM safety bound, and a
        setting whose quotas of one phase exceed it sets ``STATUS.QUOTA_OVER``.
-     - Top-level ``prd_spy`` (the victim activates the spy's bank zero, one, two and five times per
-       period and the spy's ACT cycles do not change), ``prd_lockout``, ``prd_determinism``, unit
+     - Top-level ``prd_noninterference`` (the victim activates the spy's bank zero, one, two and five
+       times per period and the spy's ACT cycles do not change), ``quota_spy``, ``prd_lockout``, ``prd_determinism``, unit
        ``hz_prac`` ``t_quota``, unit ``hz_req_queue`` ``quota``.
    * - S6
      - high
@@ -237,7 +237,9 @@ same columns as section 1.
      - A periodic hold in force when demand mode takes effect becomes a demand episode at once. A
        demand episode across the switch to periodic completes under demand rules, and a slot it
        delays issues late and sets ``PRD_LATE``.
-     - Top-level ``prd_switch_p2d`` and ``prd_switch_d2p``, unit ``hz_prac`` ``t_mode_demand`` and
+     - Top-level ``prd_switch_demand`` (stop bounds 0, 16 and 34, ALERT_n falling 5 to 60 cycles
+       before the boundary), ``prd_switch_periodic``, ``quota_switch_p2d`` and ``quota_switch_d2p``,
+       unit ``hz_prac`` ``t_mode_demand`` and
        ``t_mode_periodic``, unit ``hz_refresh`` ``t_switch_late`` and ``t_switch_demand``.
    * - R17
      - high
