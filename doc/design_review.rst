@@ -239,8 +239,8 @@ same columns as section 1.
        delays issues late and sets ``PRD_LATE``.
      - Top-level ``prd_switch_demand`` (stop bounds 0, 16 and 34, ALERT_n falling 5 to 60 cycles
        before the boundary), ``prd_switch_periodic``, ``quota_switch_p2d`` and ``quota_switch_d2p``,
-       unit ``hz_prac`` ``t_mode_demand`` and
-       ``t_mode_periodic``, unit ``hz_refresh`` ``t_switch_late`` and ``t_switch_demand``.
+       unit ``hz_prac`` ``t_mode_demand`` and ``t_mode_periodic``, unit ``hz_refresh``
+       ``t_switch_late`` and ``t_switch_demand``.
    * - R17
      - high
      - A hammer baseline with the attacker's requests spread over rows lets a run pass although the
