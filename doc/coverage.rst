@@ -99,26 +99,28 @@ first.
 4 Results
 =========
 
-The figures below come from one partial run of the suite on an 8-core machine shared with other
-jobs. It contains the 80 top-level runs and the unit tests of every unit except
-``hz_bank_timing`` (233 data files). The ``hz_bank_timing`` unit testbench compiles to one C++
-function of about 320,000 lines (27 MB of C++ without coverage, 42 MB with it), and its compile was
-stopped by the out-of-memory killer after 100 minutes, so its unit tests are missing from the run.
-A full ``make test`` with coverage has not been run yet. The following table gives the result of
-``scripts/coverage.py`` on the merged file.
+The figures below come from ``make test`` and ``make coverage`` of this revision, run by
+``.ci/run`` on a clean clone on an 8-core machine shared with other jobs. The run contains every
+unit and top-level test of the suite (501 runs, the unit tests of ``hz_bank_timing`` without
+coverage, section 2). The following table gives the result of ``scripts/coverage.py`` on the
+merged file.
 
-=================  ==========  ===========  ============  ======
+=================  ==========  ===========  ============  =======
 Measure            Hit         Total        Excluded      Result
-=================  ==========  ===========  ============  ======
-RTL line points    392         399          41            98.2 %
-RTL branch points  589         594          40            99.2 %
-Cover points       39          42           none          93 %
-=================  ==========  ===========  ============  ======
+=================  ==========  ===========  ============  =======
+RTL line points    523         533          49            98.1 %
+RTL branch points  733         740          34            99.1 %
+Cover points       42          42           none          100 %
+=================  ==========  ===========  ============  =======
 
-The cover points not hit are ``c_periodic_late``, ``c_quota_set`` and ``c_quota_over``. The least
-covered files are ``hz_sched_elig.sv`` (14 of 15 points), ``hz_csr.sv`` (93 of 99),
-``hz_sched_dir.sv`` (21 of 22), ``hz_refresh_seq.sv`` (121 of 124) and ``hz_refresh.sv`` (90 of
-91).
+Every cover point of section 3 was hit. The least covered files are ``hz_refresh_window.sv`` (6 of
+7 points), ``hz_sched_elig.sv`` (14 of 15), ``hz_csr.sv`` (108 of 114), ``hz_refresh_seq.sv`` (145
+of 152), ``hz_sched_dir.sv`` (29 of 30) and ``hz_refresh.sv`` (101 of 102). The 17 points not hit
+are listed at the end of ``build/coverage/report.txt``. Six are in the functions of ``hz_csr.sv``
+that give the width and position of each timing register, which are evaluated at elaboration, and
+one is the saturation of the quiet-window cycle counter of ``hz_refresh_window.sv``, which the
+window of no test is long enough to reach. The others are single cases of the refresh sequencer, the
+direction policy and the eligibility filter, which were not read further.
 
 The coverage build runs the tests about 1.5 times slower than the build without coverage
 (``util_random4`` seed 1 took 6.0 s against 3.9 s, and three ``hz_refresh`` unit tests 4.7 s

@@ -107,35 +107,44 @@ requirements.
 | Small build (`HZ_REDUCED`) synthesis, slow corner, before placement | 2857 ps | worst slack +716 ps, 119,204 cells | `make pnr` (synthesis step) |
 | Small build netlist leaving reset from X, control outputs known | every cycle | known in all 64 cycles checked | `make pnr` (`syn/gate_sim.sh`) |
 
-The unit and top-level tests of this revision gave 457 passed, 0 failed and the 11 known failures
-listed below (the closing count of `scripts/summary.py`). `make coverage` and `make mutants` of this revision were not complete when the
-figures above were written (doc/coverage.rst gives the last coverage run, on a partial suite). Of
-the 30 planted faults, the five rows drawn in this revision were each run against their test and
-killed, and M27 stays waived as equivalent, with its reason in `dv/mutants/waivers.txt`.
+`make test` of this revision, in a run of `.ci/run` on a clean clone, gave 499 passed, 0 failed
+and the 2 known failures listed below (the closing count of `scripts/summary.py`), and `make
+coverage` on that run gave 98.1 percent of lines and 99.1 percent of branches of `rtl/` with all 42
+cover points hit (doc/coverage.rst). MUTANTS_LINE
 
 ## Known issues
 
 The failing tests below stay in the suite and are listed in `dv/known_issues.txt`, so they do not
 fail CI. The other items are weaknesses or features that are not built yet.
 
-- `write_stream` seed 2: the writes of a domain at its write cap wait up to 1057 cycles, past the
-  threshold of 1024, and 272 of its 463 ACTs close unused before their WR.
-- `cfg_midtraffic` seed 2: an AW of a domain whose write-full bit is clear is held.
+- `write_stream` seeds 1 and 2: the writes of a domain at its write cap wait up to 812 and 1057
+  cycles, where the test allows 512 and the starvation threshold is 1024. Every write turn started
+  by the write-cap trigger lasts only the 16-cycle hold time and serves about five writes, and the
+  next such turn waits for the 256-cycle trigger gap. A turn that lasts until the recorded writes of
+  the capped domain are served brings the waits to 287 and 294 cycles, but lowers `hammer_budget`
+  seed 2 from 0.864 to 0.846, below the requirement of 0.85, so it is not in the design. Variants
+  that also keep reads from opening the writer's banks before such a turn met one of the two
+  limits and missed the other. About half of the writer's ACTs close unused before their WR.
+- A long write burst (longer than its domain's write cap) that waits for its domain's rotation
+  phase in periodic mode holds the AW channel for every domain, up to 2,525 cycles in
+  `prd_long_burst`, because AXI write data must follow address order. Only an upstream regulator
+  that sends long bursts in phase, or splits them to the write cap, avoids this (doc/interface.rst,
+  section 3.4). A stream whose rows close between its beats can also reach its quota and stall in
+  mid-burst until its next period in phase.
 - The reference model ends every periodic hold when ALERT_n rises and does not turn a hold that is
   in force at a switch to demand mode into a demand episode, so the tests of that switch check the
   STALL count of the episode against the specification themselves.
 - The formal starvation property (S4) is proved only on a scheduler harness with one read and one
   write entry in two banks. With more entries it is not decided, and its bound of 60 cycles for five
-  entries is checked by simulation only (doc/formal.rst).
-- A domain outside its periodic phase can fill the write queue with a long write burst, because the
-  long-burst admission and the write-full status look at budgets only.
+  entries is checked by simulation only (doc/formal.rst). The counterexamples of smaller bounds show
+  a row command picked for another entry in the cycles after a head is served, which costs the next
+  head its own PRE and ACT.
 - The dependant of a throttled entry is the first later entry of another domain and is never
   replaced.
 - The per-rank ALERT check of the DRAM model takes the first refresh unit of a rank after the
   episode start as forced, because the command bus does not show whether the controller held a
   forced claim (doc/dram_model.rst, section 4.3).
-- `make pnr` lays the small build out unit by unit. No unit has been routed to completion yet, and
-  the top-level test on the small-build netlist has not been run.
-- The current RTL has not been synthesized as a whole, so the synthesis figures above belong to the
-  previous revision.
+- The top-level testbench and its reference model follow the geometry of `hz_pkg`, so the small
+  build runs them, but the performance tests assume the full-size bank count and only `single_rw`
+  is run on the small build.
 - Two reads of one block are kept in queue order, which the specification allows but does not need.
