@@ -19,37 +19,61 @@ sign-off. No timing exception is set.
 2 Results
 =========
 
-Two ``make synth`` runs are recorded. The later one was made on the revision before the periodic
-quotas, the heavy-hitter attribution, the dependant rule of the queues, the oldest-first service
-of starving entries and the staged refresh windows were added, so it does not describe the current
-RTL, which has not been synthesized as a whole. That run gave 481,981 cells, of which 42,193 are
-flip-flops and 23 are register-file macros, and every endpoint met the clock at the slow corner
-with a worst slack of 300 ps (``hz_req_queue``, hazard link register). Its worst slack per unit
-was 552 ps (``hz_axi_front``), 1,140 ps (``hz_bank_timing``), 855 ps (``hz_sched``), 1,887 ps
-(``hz_dfi_if``), 1,284 ps (``hz_refresh``), 1,939 ps (``hz_prac``) and 1,243 ps (``hz_csr``).
-The table below gives the cell count of each unit from the earlier run, on the revision before
-the activation credits of the row pick and the REFsb rank block. It contains 452,816 cells. Both
-are far above the 40,000 cells that one layout run can take here, so ``make pnr`` lays out the
-small build unit by unit (section 3).
+Two ``make synth`` runs were made on this revision's RTL. The first, before the request queue
+changes below, gave 593,697 cells, of which 48,925 are flip-flops and 23 are register-file macros.
+Every unit met the clock except ``hz_req_queue``, whose worst register path was -3,294 ps. That
+path ran from the read occupancy counts through the read cap compare, the round-robin split pick
+of ``hz_axi_front`` and the new entry's wait and throttle lookups into the follow-wait compare and
+the starving flag of every entry. Its logic alone took 2.26 ns before a net of fanout 736, so
+buffering in layout could not have closed it.
 
-==================  =========  =========  ==========  =====================================
-Unit                Cells      Registers  Slack (ps)  Worst path
-==================  =========  =========  ==========  =====================================
-``hz_sched``        106,038    1,033      967         stage 2 class and age pick to grant
-``hz_bank_timing``  100,297    5,237      1,138       issued bus to rank readiness
-``hz_req_queue``    92,264     13,295     281         reset input to hazard link register
-``hz_axi_front``    67,048     9,715      552         AWUSER to write-full flag
-``hz_csr``          49,954     7,298      1,243       APB address to counter high word
-``hz_prac``         17,854     3,316      1,954       reset input to periodic slot counter
-``hz_dfi_if``       13,546     1,173      1,887       reset input to issue stage register
-``hz_refresh``      5,810      762        1,737       bank open state to catch-up register
-==================  =========  =========  ==========  =====================================
+The request queue now registers the follow vectors and the new requests' domain, throttle and wait,
+and applies the follow minimum and the dependant capture one cycle later. The minimum gives the same
+wait and starving sequence as before, and the dependant's throttle takes the budget and quota
+updates of that cycle, so only the cycle in which a held entry first activates on its dependant's
+pair moves (doc/interface.rst). The read room of each domain is a register. A synthesis of
+``hz_req_queue`` alone, with 1,400 ps of input delay on the enqueue ports, went from -379 ps to
++1,185 ps on register paths and from -4,527 ps to +285 ps from the enqueue inputs.
 
-Every endpoint meets the clock at the slow corner, and the worst slack of the design is 281 ps.
-The paths named in the design review (stage 2 pick, hazard compare, readiness from 64 banks,
-budget throttle broadcast and the 64-bit counters) are all among the reported units and all meet
-timing before placement. The three reset paths show that the synchronous reset must be buffered
-in layout before the reported slack can be trusted.
+The second run, on the final RTL, gave 607,257 cells, of which 49,371 are flip-flops and 23 are
+register-file macros. The following table gives the registers and the worst slack of each unit at
+the slow corner before placement.
+
+==================  =========  ==========
+Unit                Registers  Slack (ps)
+==================  =========  ==========
+``hz_axi_front``    9,817      -1,725
+``hz_req_queue``    12,343     -984
+``hz_sched``        3,903      996
+``hz_refresh``      1,049      973
+``hz_bank_timing``  5,237      1,217
+``hz_csr``          7,659      1,257
+``hz_prac``         8,213      1,581
+``hz_dfi_if``       1,173      1,874
+==================  =========  ==========
+
+The design therefore does not meet timing yet. Both failing units have the same worst path. It
+starts at the live periodic-mode flag of ``hz_csr`` and passes one AND gate in ``hz_prac_quota``
+that gates the quota and phase vectors in demand mode and drives 387 loads with no buffer
+(2,323 ps). In ``hz_axi_front`` the path then runs through the long-burst admission of the write
+front end into the write-full flags, and in ``hz_req_queue`` through the new entry's throttle into
+the charged domain of the entries. Without that net the ``hz_axi_front`` path takes about 2.2 ns.
+The fix is to register the gated vectors or to duplicate the mode flag near its loads, which has
+not been done. The table below gives the cell count of each unit from an earlier revision, for
+comparison with the small build.
+
+==================  =========  =========
+Unit                Cells      Registers
+==================  =========  =========
+``hz_sched``        106,038    1,033
+``hz_bank_timing``  100,297    5,237
+``hz_req_queue``    92,264     13,295
+``hz_axi_front``    67,048     9,715
+``hz_csr``          49,954     7,298
+``hz_prac``         17,854     3,316
+``hz_dfi_if``       13,546     1,173
+``hz_refresh``      5,810      762
+==================  =========  =========
 
 3 Small build
 =============
@@ -122,13 +146,29 @@ has separate minimum and maximum delays (section 1).
 4.1 Layout results
 ------------------
 
-One layout has been started, of ``hz_sched`` at the small build (9,983 cells, 41 percent
-utilization), with two threads. Floorplan, placement, clock tree synthesis and global routing
-completed in about 35 minutes. After global routing, with parasitics estimated from the global
-routes, the worst setup slack was +752 ps and no endpoint violated setup or hold. The first
-iteration of the detailed router ended with 4,519 DRC violations, and the router was then stopped
-by the kernel's out-of-memory killer at 3.6 GB while other jobs filled the 23 GB of the machine.
-No unit has therefore been routed to completion, and the sign-off checks have not passed on any
-layout yet. The Icarus reset check of section 4 passed on the synthesized small build. The
-Verilator run of ``single_rw`` on that netlist has not been completed, because its build was
-stopped to free memory.
+The layout runs of this revision were made unit by unit on the small build with two threads each,
+while other jobs shared the machine. The following table gives the checks of ``scripts/check_pnr.py``
+for the one unit that completed.
+
+=================================  ================
+Check of ``hz_refresh``            Result
+=================================  ================
+Signal nets routed                 5,268 of 5,268
+Router DRC violations              0
+Setup slack, slow corner (WC)      +378.8 ps
+Hold slack, slow corner (WC)       +24.4 ps
+Setup slack, fast corner (BC)      +1,374.9 ps
+Hold slack, fast corner (BC)       +4.1 ps
+=================================  ================
+
+An earlier run of ``hz_refresh`` with no hold margin ended with -0.4 ps of hold slack at the fast
+corner, and a margin of 20 ps ran out of the hold buffers that the repair may insert, so
+``syn/config.mk`` sets ``HOLD_SLACK_MARGIN`` to 5 ps. ``hz_prac`` reached the detailed router and
+was not finished when these figures were written. The other six units have not been laid out, so
+the layout checks have passed for ``hz_refresh`` only.
+
+The small build of an earlier RTL, before the request queue, write front end, refresh debt and
+shared limit changes of this revision, was synthesized by ``make pnr`` and passed both netlist simulations of section 4: every control output
+was known in all 64 cycles after reset from X in Icarus, and ``single_rw`` passed in Verilator. The
+top-level testbench and its reference model follow the geometry of ``hz_pkg``, which the netlist
+test needs. The small build of the final RTL has not been simulated as a netlist.

@@ -103,14 +103,19 @@ requirements.
 | Periodic RFM cycles with and without an attacker, with quotas, and with an ALERT in periodic mode | identical | identical | `prd_determinism` seeds 1, 2, `prd_quiet_act` |
 | A spy's ACT cycles while a victim activates the spy's bank 0, 1, 2 and 5 times per period | identical | identical | `prd_noninterference` |
 | Activations per (domain, bank) per interval, ACTs around the boundary included | never above the budget | exact | `budget_word`, `budget_boundary` |
-| Full-size synthesis, slow corner, before placement, revision before this one's RTL changes | 2857 ps | worst slack +300 ps, 481,981 cells | `make synth` |
-| Small build (`HZ_REDUCED`) synthesis, slow corner, before placement | 2857 ps | worst slack +716 ps, 119,204 cells | `make pnr` (synthesis step) |
-| Small build netlist leaving reset from X, control outputs known | every cycle | known in all 64 cycles checked | `make pnr` (`syn/gate_sim.sh`) |
+| Full-size synthesis of the final RTL, slow corner, before placement | 2857 ps | not met: worst slack -1,725 ps in `hz_axi_front` and -984 ps in `hz_req_queue`, both through one unbuffered net of fanout 387; the other six units +973 ps or more; 607,257 cells | `make synth` |
+| Small build (`HZ_REDUCED`) synthesis of an earlier RTL, slow corner, before placement | 2857 ps | worst slack +716 ps, 119,204 cells | `make pnr` (synthesis step) |
+| Small build layout of `hz_refresh`: nets routed, router DRC, setup and hold at WC and BC | all routed, none, no negative slack | 5,268 of 5,268, 0, +378.8 / +24.4 ps (WC), +1,374.9 / +4.1 ps (BC) | layout steps of `make pnr` with `PNR_UNITS=hz_refresh` |
+| Small build netlist of an earlier RTL leaving reset from X, control outputs known, and `single_rw` on it | every cycle, pass | known in all 64 cycles checked, pass | `make pnr` (`syn/gate_sim.sh`) |
 
 `make test` of this revision, in a run of `.ci/run` on a clean clone, gave 499 passed, 0 failed
 and the 2 known failures listed below (the closing count of `scripts/summary.py`), and `make
 coverage` on that run gave 98.1 percent of lines and 99.1 percent of branches of `rtl/` with all 42
-cover points hit (doc/coverage.rst). MUTANTS_LINE
+cover points hit (doc/coverage.rst). In the `make mutants` of that run 25 of the 30 planted
+faults were killed, M27 survived and stays waived as equivalent (`dv/mutants/waivers.txt`), and
+four rows whose lines had moved did not apply. After their line numbers were corrected, the nine
+rows of the request queue and the AXI front end were run again: eight were killed and M27
+survived.
 
 ## Known issues
 
@@ -139,6 +144,12 @@ fail CI. The other items are weaknesses or features that are not built yet.
   entries is checked by simulation only (doc/formal.rst). The counterexamples of smaller bounds show
   a row command picked for another entry in the cycles after a head is served, which costs the next
   head its own PRE and ACT.
+- The full-size design does not meet timing before placement: `hz_axi_front` and `hz_req_queue`
+  fail through one unbuffered net of fanout 387 that gates the quota and phase vectors in demand
+  mode (doc/synthesis.rst, section 2). Registering those vectors or duplicating the mode flag is
+  the planned fix.
+- `make pnr` has laid out only `hz_refresh` of the small build to completion on this revision,
+  and the netlist simulations were run on the small build of an earlier RTL.
 - The dependant of a throttled entry is the first later entry of another domain and is never
   replaced.
 - The per-rank ALERT check of the DRAM model takes the first refresh unit of a rank after the
