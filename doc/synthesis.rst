@@ -57,7 +57,8 @@ starts at the live periodic-mode flag of ``hz_csr`` and passes one AND gate in `
 that gates the quota and phase vectors in demand mode and drives 387 loads with no buffer
 (2,323 ps). In ``hz_axi_front`` the path then runs through the long-burst admission of the write
 front end into the write-full flags, and in ``hz_req_queue`` through the new entry's throttle into
-the charged domain of the entries. Without that net the ``hz_axi_front`` path takes about 2.2 ns.
+the charged domain of the entries. The ``hz_axi_front`` path less the delay of that one net is
+about 2.2 ns, which is an estimate and not a timing run.
 The fix is to register the gated vectors or to duplicate the mode flag near its loads, which has
 not been done. The table below gives the cell count of each unit from an earlier revision, for
 comparison with the small build.
