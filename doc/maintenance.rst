@@ -632,8 +632,9 @@ Output                     Behaviour
                            periodic mode, and in the first cycle of demand mode for an
                            active rank
 ``o_at_quota``             Bit {domain, bank} set from cycle t + 4 for the ACT that
-                           reaches the quota. The bits of rank r read as zero in every
-                           cycle with ``o_quota_clear[r]``
+                           reaches the quota, straight from its flop. The bits of rank r
+                           are cleared in the cycle after ``o_quota_clear[r]``, and every
+                           consumer ignores them in a cycle with that clear
 ``o_quota_set_*``          Names the pair in cycle t + 4 for one cycle. It is suppressed
                            in a cycle with ``o_quota_clear`` of its rank, when the clear
                            wins
@@ -643,7 +644,9 @@ Output                     Behaviour
 =========================  ==============================================================
 
 All of them are zero in demand mode, apart from the clear pulse in its first
-cycle. Quota rules start for a rank at its first start after periodic mode
+cycle and the at-quota bits that this pulse covers. The unit gates no at-quota
+bit with the mode or the clear, because that gate drove several hundred loads
+ahead of the queue's and the front end's logic. Quota rules start for a rank at its first start after periodic mode
 takes effect, because the counts of the period already in progress were not
 taken under quota rules, and end at once when demand mode takes effect. In the
 periodic grid no ACT reaches a rank between its quiet window and the end of

@@ -217,7 +217,8 @@ module hz_axi_front_wr
       period_age_r <= period_age_nxt;
       for (int r = 0; r < NUM_RANKS; r++) begin
         for (int d = 0; d < NUM_DOMAINS; d++) begin
-          rank_quota_r[r][d] <= |i_at_quota[d*NUM_BANKS+r*BANKS_PER_RANK+:BANKS_PER_RANK];
+          rank_quota_r[r][d] <= !i_quota_clear[r] &&
+                                |i_at_quota[d*NUM_BANKS+r*BANKS_PER_RANK+:BANKS_PER_RANK];
         end
         period_mid_r[r]  <= (period_age_nxt[r] != '0) && (period_age_nxt[r] < i_prd_period);
         period_room_r[r] <= (CYC_W + 2)'(i_prd_period) - (CYC_W + 2)'(i_prd_quiet) -

@@ -176,23 +176,17 @@ module hz_prac_quota
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  // The first cycle of demand mode already shows no quota state, and carries
-  // the clear of every rank whose period was under quota rules. A rank's
-  // clear also hides its pairs and its late set pulse in the same cycle.
-  logic [PAIRS-1:0] at_quota_shown;
-
+  // The at-quota bits leave straight from their flops and are cleared one
+  // cycle after the clear of their rank. Gating them here put the live mode
+  // flag on a net of several hundred loads in front of the queue and the
+  // front end, so each consumer ignores a rank's bits while its clear is high.
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_out
     assign o_off_phase[r*NUM_DOMAINS+:NUM_DOMAINS] = on[r] ? off_phase_r[r] : '0;
     assign o_quota_clear[r] = (restart[r] && i_periodic) ||
                               (active_r[r] && (restart[r] || !i_periodic));
-    for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_pair
-      assign at_quota_shown[d*NUM_BANKS+r*BANKS_PER_RANK+:BANKS_PER_RANK] =
-          (i_periodic && !o_quota_clear[r]) ?
-          at_quota_r[d*NUM_BANKS+r*BANKS_PER_RANK+:BANKS_PER_RANK] : '0;
-    end
   end
 
-  assign o_at_quota         = at_quota_shown;
+  assign o_at_quota         = at_quota_r;
   assign o_quota_set_valid  = set_valid_r && i_periodic && !o_quota_clear[set_bank_r[BANK_W-1]];
   assign o_quota_set_domain = set_domain_r;
   assign o_quota_set_bank   = set_bank_r;
@@ -207,8 +201,7 @@ module hz_prac_quota
   }]);
   a_demand_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                    !i_periodic |-> (o_at_quota == '0) && (o_off_phase == '0) &&
-                                    !o_quota_set_valid);
+                                    !i_periodic |-> (o_off_phase == '0) && !o_quota_set_valid);
   logic [PAIRS-1:0] rank_pairs[NUM_RANKS];
 
   always_comb begin
@@ -224,9 +217,13 @@ module hz_prac_quota
     a_clear_at_restart :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                       restart[r] |=> ((at_quota_r & rank_pairs[r]) == '0));
-    a_hidden_on_clear :
+    a_pairs_only_active :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                      o_quota_clear[r] |-> ((o_at_quota & rank_pairs[r]) == '0));
+                                      ((at_quota_r & rank_pairs[r]) != '0) |-> active_r[r]);
+    a_demand_pairs_cleared :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                      !i_periodic && !o_quota_clear[r] |->
+                                      ((o_at_quota & rank_pairs[r]) == '0));
   end
   a_no_set_on_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_quota_set_valid |-> !o_quota_clear[

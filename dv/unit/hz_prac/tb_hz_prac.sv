@@ -516,6 +516,7 @@ module tb_hz_prac;
     end
     q_sets += set_exp;
     for (int p = 0; p < PAIRS; p++) begin
+      if (clear_exp[(p%NUM_BANKS)/BANKS_PER_RANK]) continue;
       if (at_quota[p] !== (periodic && q_vis[p])) begin
         fail($sformatf("at_quota[%0d] %0b, expected %0b", p, at_quota[p], periodic && q_vis[p]));
         break;
