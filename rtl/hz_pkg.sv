@@ -144,6 +144,18 @@ package hz_pkg;
     return (c == CMD_WR) || (c == CMD_WRA);
   endfunction
 
+  // Every (domain, bank) pair of the given ranks, pair index {domain, bank}
+  function automatic logic [NUM_DOMAINS*NUM_BANKS-1:0] rank_pairs(logic [NUM_RANKS-1:0] ranks);
+    logic [NUM_DOMAINS*NUM_BANKS-1:0] pairs;
+    pairs = '0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        pairs[d*NUM_BANKS+r*BANKS_PER_RANK+:BANKS_PER_RANK] = {BANKS_PER_RANK{ranks[r]}};
+      end
+    end
+    return pairs;
+  endfunction
+
   // ===========================================================================
   // Timing registers (nCK unless noted)
   // ===========================================================================

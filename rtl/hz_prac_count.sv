@@ -118,13 +118,7 @@ module hz_prac_count
     if (i_clear_all) begin
       pair_valid_nxt = '0;
     end
-    for (int d = 0; d < NUM_DOMAINS; d++) begin
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        if (i_clear_rank[r]) begin
-          pair_valid_nxt[d*NUM_BANKS+r*BANKS_PER_RANK+:BANKS_PER_RANK] = '0;
-        end
-      end
-    end
+    pair_valid_nxt &= ~rank_pairs(i_clear_rank);
     if (s2_valid_r) begin
       pair_valid_nxt[s2_pair] = 1'b1;
     end

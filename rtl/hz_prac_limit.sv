@@ -47,14 +47,7 @@ module hz_prac_limit
                     (i_upd_count >= i_limit) && !at_r[upd_pair];
 
   always_comb begin
-    at_nxt = at_r;
-    for (int d = 0; d < NUM_DOMAINS; d++) begin
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        if (i_clear_rank[r]) begin
-          at_nxt[d*NUM_BANKS+r*BANKS_PER_RANK+:BANKS_PER_RANK] = '0;
-        end
-      end
-    end
+    at_nxt = at_r & ~rank_pairs(i_clear_rank);
     if (reach) begin
       at_nxt[upd_pair] = 1'b1;
     end

@@ -202,28 +202,21 @@ module hz_prac_quota
   a_demand_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                     !i_periodic |-> (o_off_phase == '0) && !o_quota_set_valid);
-  logic [PAIRS-1:0] rank_pairs[NUM_RANKS];
-
-  always_comb begin
-    for (int r = 0; r < NUM_RANKS; r++) begin
-      rank_pairs[r] = '0;
-      for (int d = 0; d < NUM_DOMAINS; d++) begin
-        rank_pairs[r][d*NUM_BANKS+r*BANKS_PER_RANK+:BANKS_PER_RANK] = '1;
-      end
-    end
-  end
-
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_check
+    logic [PAIRS-1:0] own_pairs;
+
+    assign own_pairs = rank_pairs(NUM_RANKS'(1) << r);
+
     a_clear_at_restart :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                      restart[r] |=> ((at_quota_r & rank_pairs[r]) == '0));
+                                      restart[r] |=> ((at_quota_r & own_pairs) == '0));
     a_pairs_only_active :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                      ((at_quota_r & rank_pairs[r]) != '0) |-> active_r[r]);
+                                      ((at_quota_r & own_pairs) != '0) |-> active_r[r]);
     a_demand_pairs_cleared :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                       !i_periodic && !o_quota_clear[r] |->
-                                      ((o_at_quota & rank_pairs[r]) == '0));
+                                      ((o_at_quota & own_pairs) == '0));
   end
   a_no_set_on_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_quota_set_valid |-> !o_quota_clear[
