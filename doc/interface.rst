@@ -659,7 +659,8 @@ grid.
 
 A change of ``QUOTA``, ``PHASE`` or ``ROT_LEN`` takes effect for each rank at its first period start
 after the apply. When periodic mode takes effect, quota rules start for each rank at its first
-period start after the apply point. When demand mode takes effect they end at once. The total cap
+period start after the apply point. When demand mode takes effect the quota holds end at once
+and the phase holds one cycle later. The total cap
 ``ACT_CAP`` per bank and period stays in force in periodic mode as the DRAM safety bound, and bank
 and bus timing still couple the domains. Pairs at their quota and domains out of phase do not set
 ``o_wr_domain_full``.

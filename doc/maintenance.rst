@@ -638,17 +638,20 @@ Output                     Behaviour
 ``o_quota_set_*``          Names the pair in cycle t + 4 for one cycle. It is suppressed
                            in a cycle with ``o_quota_clear`` of its rank, when the clear
                            wins
-``o_off_phase``            Bit r x 16 + d, level, holds the state of the period from
-                           cycle B + 1 on
+``o_off_phase``            Bit r x 16 + d, level, from a flop. Holds the state of the
+                           period from cycle B + 1 on, and drops in the cycle after
+                           the first cycle of demand mode
 ``o_evt_quota_over``       See below
 =========================  ==============================================================
 
 All of them are zero in demand mode, apart from the clear pulse in its first
-cycle and the at-quota bits that this pulse covers. The unit gates no at-quota
-bit with the mode or the clear, because that gate drove several hundred loads
-ahead of the queue's and the front end's logic. Quota rules start for a rank at its first start after periodic mode
+cycle and the phase and at-quota bits of that cycle. The unit gates neither
+vector with the mode or the clear, because such a gate drove several hundred
+loads ahead of the queue's and the front end's logic. The queue therefore holds
+an off-phase entry for one more cycle after a switch to demand mode. Quota rules start for a rank at its first start after periodic mode
 takes effect, because the counts of the period already in progress were not
-taken under quota rules, and end at once when demand mode takes effect. In the
+taken under quota rules. They end when demand mode takes effect, the phase
+holds one cycle later than the quota holds. In the
 periodic grid no ACT reaches a rank between its quiet window and the end of
 tRFM after the slot, so the two-cycle offset of the counts never splits a
 burst of ACTs between two periods.

@@ -81,6 +81,7 @@ module hz_prac_quota
   logic [  ROT_IDX_W-1:0] rot_index;
   logic [NUM_DOMAINS-1:0] off_phase_r   [NUM_RANKS];
   logic [NUM_DOMAINS-1:0] off_phase_nxt [NUM_RANKS];
+  logic [NUM_DOMAINS-1:0] off_shown_r   [NUM_RANKS];
 
   assign rot_index = (i_rot_len == '0) ? '0 :
                      (i_rot_len > PRD_ROT_W'(unsigned'(ROT_MAX))) ? ROT_IDX_W'(ROT_MAX - 1) :
@@ -119,6 +120,7 @@ module hz_prac_quota
       if (!i_rst_n) begin
         active_r[r]    <= 1'b0;
         off_phase_r[r] <= '0;
+        off_shown_r[r] <= '0;
         for (int l = 0; l < ROT_MAX; l++) begin
           period_mod_r[r][l] <= '0;
         end
@@ -128,6 +130,7 @@ module hz_prac_quota
       end else begin
         active_r[r]    <= active_nxt[r];
         off_phase_r[r] <= off_phase_nxt[r];
+        off_shown_r[r] <= active_nxt[r] ? off_phase_nxt[r] : '0;
         for (int l = 0; l < ROT_MAX; l++) begin
           period_mod_r[r][l] <= period_mod_nxt[r][l];
         end
@@ -176,12 +179,13 @@ module hz_prac_quota
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  // The at-quota bits leave straight from their flops and are cleared one
-  // cycle after the clear of their rank. Gating them here put the live mode
-  // flag on a net of several hundred loads in front of the queue and the
-  // front end, so each consumer ignores a rank's bits while its clear is high.
+  // The phase and at-quota bits leave straight from their flops, because each
+  // drives a few hundred loads in the queue. Gating them with the live mode
+  // flag put that flag on those nets. The at-quota bits of a rank are cleared
+  // one cycle after its clear, and each consumer ignores them while the clear
+  // is high. The phase bits drop one cycle after demand mode takes effect.
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_out
-    assign o_off_phase[r*NUM_DOMAINS+:NUM_DOMAINS] = on[r] ? off_phase_r[r] : '0;
+    assign o_off_phase[r*NUM_DOMAINS+:NUM_DOMAINS] = off_shown_r[r];
     assign o_quota_clear[r] = (restart[r] && i_periodic) ||
                               (active_r[r] && (restart[r] || !i_periodic));
   end
@@ -200,8 +204,7 @@ module hz_prac_quota
     o_quota_set_domain, o_quota_set_bank
   }]);
   a_demand_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                    !i_periodic |-> (o_off_phase == '0) && !o_quota_set_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_periodic |-> !o_quota_set_valid);
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_check
     logic [PAIRS-1:0] own_pairs;
 
@@ -213,6 +216,15 @@ module hz_prac_quota
     a_pairs_only_active :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                       ((at_quota_r & own_pairs) != '0) |-> active_r[r]);
+    a_demand_phase_cleared :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                      !i_periodic && !o_quota_clear[r] |->
+                                      (o_off_phase[r*NUM_DOMAINS+:NUM_DOMAINS] == '0));
+    a_phase_shown :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                      i_periodic |->
+                                      (o_off_phase[r*NUM_DOMAINS+:NUM_DOMAINS] ==
+                                       (on[r] ? off_phase_r[r] : '0)));
     a_demand_pairs_cleared :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                       !i_periodic && !o_quota_clear[r] |->

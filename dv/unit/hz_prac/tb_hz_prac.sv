@@ -459,7 +459,7 @@ module tb_hz_prac;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         bit off_exp;
-        off_exp = q_active[r] && periodic && q_off[r][d];
+        off_exp = q_active[r] && q_off[r][d];
         q_off_seen += off_exp;
         if (off_phase[r*NUM_DOMAINS+d] !== off_exp) begin
           fail($sformatf(
