@@ -241,19 +241,30 @@ below.
        ``ctrl.rd_idle`` cycles with no live read while a write is live
    * - write to read
      - the head is a read, or, with no head that is a write, either: write count at most
-       ``ctrl.wq_low`` with no live urgent write and no domain at its write cap with a live write,
-       or no live write while a read is live
+       ``ctrl.wq_low`` with no live urgent write and no domain at its write cap with a live write
+       (in a solo turn, no live write of the turn's set and no live urgent write), or no live write
+       while a read is live
 
 The head alone sets the direction while it exists, so starving entries of the other direction wait
 for their turn as the head.
 
 Write mode ends inside its hold time once no write is live while a read is, because the rest of the
-hold would leave the data bus idle. A write turn that was started only by a domain at its write cap
-or by an urgent write costs the other domains two turnarounds for a few writes. After such a turn,
-neither of these two triggers can start another for ``TRIGGER_GAP`` = 16 x ``MODE_HOLD`` = 256
-cycles. The watermarks, the read idle time and the head are not affected. A domain that keeps
-itself at its write cap therefore cannot take more than one such turn from the others every 256
-cycles, and its writes are still served long before they starve.
+hold would leave the data bus idle.
+
+A write turn that was started only by a domain at its write cap or by an urgent write is a solo
+turn. It costs the other domains two turnarounds, so after it neither of these two triggers can
+start another for ``TRIGGER_GAP`` = 16 x ``MODE_HOLD`` = 256 cycles. The watermarks, the read idle
+time and the head are not affected. When a solo turn starts, the pending writes of every domain at
+its write cap are recorded as the turn's set, and the turn lasts until none of them is live and no
+urgent write is live. The cap and the low watermark do not extend it, so the writes that a domain
+refills during the turn wait for the next one. A solo turn in which the write count reaches
+``ctrl.wq_high`` continues as a watermark turn and starts no gap.
+
+A domain that keeps itself at its write cap therefore takes at most one turn from the others every
+256 cycles, and each of its writes is served within the rest of one turn, the gap and the next turn,
+unless a block or the head intervenes. Ending the turn as soon as the domain falls below its cap
+would serve only part of its writes and leave the rest for one or two further gaps. The starvation
+bound of section 7 is not changed, because the head still sets the direction over a solo turn.
 
 6 Shares
 ========
@@ -448,6 +459,10 @@ wait of every entry against the bound of section 7. Each test runs on seeds 1 an
      - pass
    * - dir_high, dir_urgent, dir_starve, dir_cap, dir_idle
      - each write-mode trigger alone, and the return at the low watermark
+     - pass
+   * - dir_cap_turn
+     - six writes of one domain beside a read backlog, at its cap through the margin, all served in
+       one solo turn
      - pass
    * - dir_no_write
      - writes behind an older read to their block, return to read mode and no deadlock

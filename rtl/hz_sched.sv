@@ -198,6 +198,7 @@ module hz_sched
     .i_wr_live      (|wq_live),
     .i_wr_urgent    (|(wq_live & wq_urgent)),
     .i_wr_avail     (wq_avail),
+    .i_wq_live      (wq_live),
     .i_wq_pending   (wq_pending),
     .i_wq_domain    (wq_domain),
     .i_wr_dom_at_cap(i_wr_dom_at_cap),

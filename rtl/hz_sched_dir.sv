@@ -19,6 +19,7 @@ module hz_sched_dir
   input logic                i_wr_live,
   input logic                i_wr_urgent,
   input logic [WQ_DEPTH-1:0] i_wr_avail,
+  input logic [WQ_DEPTH-1:0] i_wq_live,
 
   // Write allowance per domain
   input logic    [   WQ_DEPTH-1:0] i_wq_pending,
@@ -76,6 +77,11 @@ module hz_sched_dir
   logic [      GAP_W-1:0] gap_nxt;
   logic                   want_read;
   logic                   write_done;
+  logic [   WQ_DEPTH-1:0] cap_entry;
+  logic [   WQ_DEPTH-1:0] turn_set_r;
+  logic [   WQ_DEPTH-1:0] turn_set_nxt;
+  logic                   turn_live_r;
+  logic                   solo_done;
 
   // ===========================================================================
   // Summary registers and write count
@@ -133,6 +139,9 @@ module hz_sched_dir
                     ((COUNT_W + 1)'(dom_pending[d]) + (COUNT_W + 1)'(i_ctrl.wr_full_margin) >
                      (COUNT_W + 1)'(i_dom_cfg[d].wr_cap));
     end
+    for (int i = 0; i < WQ_DEPTH; i++) begin
+      cap_entry[i] = i_wq_pending[i] && dom_full[i_wq_domain[i]];
+    end
   end
 
   // ===========================================================================
@@ -153,13 +162,12 @@ module hz_sched_dir
   // ===========================================================================
   // Direction
   // ===========================================================================
-  // The oldest starving entry sets the direction over every other trigger. A
-  // domain at its write cap holds write mode below the low watermark too,
-  // because its writes never reach the watermarks on their own.
-  // A domain at its cap or an urgent write starts a write turn of its own, which
-  // costs the other domains two turnarounds. A domain that keeps itself at its
-  // cap could otherwise take that cost from them every few cycles, so such turns
-  // are spaced by TRIGGER_GAP cycles.
+  // The oldest starving entry sets the direction over every other trigger.
+  // A domain at its cap or an urgent write starts a solo turn, which costs the
+  // other domains two turnarounds, so solo turns are spaced by TRIGGER_GAP
+  // cycles. A solo turn serves every write that the domains at their cap had
+  // queued when it started. Ending it when the domain falls below its cap
+  // would leave the rest of its writes for the next turn, one gap later.
   assign solo_trigger = (wr_urgent_r || wr_cap_r) && (gap_r == '0);
   assign want_write = head_write_r ||
                       (!head_read_r && ((wr_count_r >= i_ctrl.wq_high) || solo_trigger ||
@@ -169,9 +177,12 @@ module hz_sched_dir
   // hold protects has then already been paid.
   assign write_done = (dir_r == DIR_WRITE) && !wr_live_r && rd_live_r && !head_write_r;
 
-  assign want_read  = head_read_r ||
-                      (!head_write_r && (((wr_count_r <= i_ctrl.wq_low) && !wr_urgent_r &&
-                                          !wr_cap_r) || (!wr_live_r && rd_live_r)));
+  assign solo_done = !turn_live_r && !wr_urgent_r;
+  assign want_read = head_read_r ||
+                     (!head_write_r &&
+                      ((solo_r ? solo_done :
+                        ((wr_count_r <= i_ctrl.wq_low) && !wr_urgent_r && !wr_cap_r)) ||
+                       (!wr_live_r && rd_live_r)));
 
   always_comb begin
     dir_nxt  = dir_r;
@@ -195,24 +206,42 @@ module hz_sched_dir
       dir_nxt  = DIR_READ;
       hold_nxt = HOLD_W'(MODE_HOLD - 1);
     end
+    // Reaching the high watermark turns it into a watermark turn
+    if ((dir_r == DIR_WRITE) && (dir_nxt == DIR_WRITE) && (wr_count_r >= i_ctrl.wq_high)) begin
+      solo_nxt = 1'b0;
+    end
     if (i_ctrl.enable && (dir_r == DIR_WRITE) && (dir_nxt == DIR_READ) && solo_r) begin
       gap_nxt = GAP_W'(TRIGGER_GAP - 1);
     end
   end
 
+  // Writes queued by the domains at their cap when a solo turn starts
+  always_comb begin
+    turn_set_nxt = turn_set_r & i_wq_pending;
+    if ((dir_nxt == DIR_READ) || !solo_nxt) begin
+      turn_set_nxt = '0;
+    end else if (dir_r == DIR_READ) begin
+      turn_set_nxt = cap_entry;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dir_r  <= DIR_READ;
-      hold_r <= '0;
-      idle_r <= '0;
-      solo_r <= 1'b0;
-      gap_r  <= '0;
+      dir_r       <= DIR_READ;
+      hold_r      <= '0;
+      idle_r      <= '0;
+      solo_r      <= 1'b0;
+      gap_r       <= '0;
+      turn_set_r  <= '0;
+      turn_live_r <= 1'b0;
     end else begin
-      dir_r  <= dir_nxt;
-      hold_r <= hold_nxt;
-      idle_r <= idle_nxt;
-      solo_r <= solo_nxt;
-      gap_r  <= gap_nxt;
+      dir_r       <= dir_nxt;
+      hold_r      <= hold_nxt;
+      idle_r      <= idle_nxt;
+      solo_r      <= solo_nxt;
+      gap_r       <= gap_nxt;
+      turn_set_r  <= turn_set_nxt;
+      turn_live_r <= |(turn_set_r & i_wq_live);
     end
   end
 
@@ -238,6 +267,9 @@ module hz_sched_dir
   a_gap_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (gap_r != '0) && (dir_r == DIR_WRITE) |-> !solo_r);
+  a_turn_set_solo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (turn_set_r != '0) |-> (dir_r == DIR_WRITE) && solo_r);
   a_count_max :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(wr_count_r) <= WQ_DEPTH);
 `endif

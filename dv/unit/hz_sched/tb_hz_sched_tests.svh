@@ -291,6 +291,36 @@ task automatic test_dir_cap();
   drain(2000);
 endtask
 
+// Six writes sit below a cap of 32 until the cap drops to 8, so every one of
+// them is queued when the turn starts
+task automatic test_dir_cap_turn();
+  int waited;
+  int left;
+  dom_cfg[1].wr_cap = 6'd32;
+  read_backlog();
+  start();
+  run_cycles(50);
+  for (int n = 0; n < 6; n++) begin
+    push(1'b1, 1, bank_index(1, n, 1), 9, n, 1'b0);
+  end
+  wait_fifo();
+  run_cycles(50);
+  check(!write_mode, "write mode below the cap");
+  dom_cfg[1].wr_cap = 6'd8;
+  wait_mode(1'b1, 40, waited);
+  check(write_mode, "no write mode for a domain at its write cap");
+  wait_mode(1'b0, 400, waited);
+  check(!write_mode, "write mode kept after the turn");
+  run_cycles(2);
+  left = 0;
+  for (int k = RQ_DEPTH; k < NUM_ENTRIES; k++) begin
+    left += int'(ent[k].valid && ent[k].pending);
+  end
+  check(left == 0, $sformatf("read mode with %0d writes of the capped domain left", left));
+  check(mode_flips == 2, $sformatf("%0d direction changes for one turn", mode_flips));
+  drain(2000);
+endtask
+
 task automatic test_dir_idle();
   int waited;
   start();
@@ -508,6 +538,7 @@ task automatic run_test(string name);
     "dir_urgent":    test_dir_urgent();
     "dir_starve":    test_dir_starve();
     "dir_cap":       test_dir_cap();
+    "dir_cap_turn":  test_dir_cap_turn();
     "dir_idle":      test_dir_idle();
     "dir_no_write":  test_dir_no_write();
     "dir_throttled": test_dir_throttled();
