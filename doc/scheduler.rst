@@ -260,11 +260,21 @@ urgent write is live. The cap and the low watermark do not extend it, so the wri
 refills during the turn wait for the next one. A solo turn in which the write count reaches
 ``ctrl.wq_high`` continues as a watermark turn and starts no gap.
 
+A domain at its write cap also pays for the time of its solo turns. Every cycle of a solo turn adds
+the sum of the weights of the domains with a live read or write to a debt, and every cycle outside a
+solo turn pays back the sum of the weights of the domains that were at their cap with a live write
+when the last one started. The cap trigger waits until the debt is paid as well as for the gap, so
+for every cycle of its solo turns a domain of weight w waits at least W / w cycles, where W is the
+live weight. A turn of 30 cycles by one domain of weight 1 beside three readers of weight 1 is paid
+in 120 cycles, inside the gap. Beside three readers of weight 8 it is paid in about 750 cycles. The
+urgent trigger waits only for the gap, and a set whose domains all have weight 0 adds no debt.
+
 A domain that keeps itself at its write cap therefore takes at most one turn from the others every
-256 cycles, and each of its writes is served within the rest of one turn, the gap and the next turn,
-unless a block or the head intervenes. Ending the turn as soon as the domain falls below its cap
-would serve only part of its writes and leave the rest for one or two further gaps. The starvation
-bound of section 7 is not changed, because the head still sets the direction over a solo turn.
+256 cycles, or every time its debt is paid if that is longer. When the debt is paid inside the gap,
+each of its writes is served within the rest of one turn, the gap and the next turn, unless a block
+or the head intervenes. Ending the turn as soon as the domain falls below its cap would serve only
+part of its writes and leave the rest for one or two further gaps. The starvation bound of section 7
+is not changed, because the head still sets the direction over a solo turn.
 
 6 Shares
 ========
@@ -464,6 +474,10 @@ wait of every entry against the bound of section 7. Each test runs on seeds 1 an
      - six writes of one domain beside a read backlog, at its cap through the margin, all served in
        one solo turn
      - pass
+   * - dir_cap_share
+     - six writes of a domain of weight 1 beside a reader of weight 30, served in one solo turn,
+       then six more at its cap, whose turn waits at least 30 times the length of the first
+     - pass
    * - dir_no_write
      - writes behind an older read to their block, return to read mode and no deadlock
      - pass
@@ -503,5 +517,5 @@ Maintenance commands on the issued bus and ``i_interval_start`` are not driven b
 ``hz_sched`` alone was synthesized with Yosys and ABC on the ASAP7 RVT slow-corner libraries, with
 buffering and sizing but without placement or wire load. The result is 118,700 cells and a worst
 path of 1.69 ns against the 2.857 ns cycle. That run predates ``hz_sched_head``, the per-domain
-write counts of ``hz_sched_dir`` and the head masks, which have not been synthesized. The full flow
-with placement has not been run.
+write counts, the solo turn set and the debt of ``hz_sched_dir`` and the head masks, which have not
+been synthesized. The full flow with placement has not been run.

@@ -203,6 +203,7 @@ module hz_sched
     .i_wq_domain    (wq_domain),
     .i_wr_dom_at_cap(i_wr_dom_at_cap),
     .i_wr_dom_live  (wr_dom_live),
+    .i_rd_dom_live  (rd_dom_live),
     .i_head_read    (head_valid && !head_is_write),
     .i_head_write   (head_valid && head_is_write),
     .o_write_mode   (write_mode)

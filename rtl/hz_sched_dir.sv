@@ -26,6 +26,7 @@ module hz_sched_dir
   input domain_t                   i_wq_domain    [WQ_DEPTH],
   input logic    [NUM_DOMAINS-1:0] i_wr_dom_at_cap,
   input logic    [NUM_DOMAINS-1:0] i_wr_dom_live,
+  input logic    [NUM_DOMAINS-1:0] i_rd_dom_live,
 
   // Direction of the oldest starving entry
   input logic i_head_read,
@@ -41,6 +42,9 @@ module hz_sched_dir
   localparam int HOLD_W = $clog2(MODE_HOLD);
   localparam int GAP_W = $clog2(TRIGGER_GAP);
   localparam int COUNT_W = WQ_CNT_W;
+  localparam int SUM_W = WEIGHT_W + $clog2(NUM_DOMAINS);
+  // The debt saturates after a solo turn of 4096 cycles at full live weight
+  localparam int DEBT_W = SUM_W + 12;
 
   typedef enum logic {
     DIR_READ  = 1'b0,
@@ -82,6 +86,16 @@ module hz_sched_dir
   logic [   WQ_DEPTH-1:0] turn_set_nxt;
   logic                   turn_live_r;
   logic                   solo_done;
+  logic [NUM_DOMAINS-1:0] turn_dom_r;
+  logic [NUM_DOMAINS-1:0] turn_dom_nxt;
+  logic [      SUM_W-1:0] live_weight;
+  logic [      SUM_W-1:0] live_weight_r;
+  logic [      SUM_W-1:0] turn_weight;
+  logic [      SUM_W-1:0] repay_r;
+  logic [      SUM_W-1:0] repay_nxt;
+  logic [     DEBT_W-1:0] debt_r;
+  logic [     DEBT_W-1:0] debt_nxt;
+  logic [       DEBT_W:0] debt_sum;
 
   // ===========================================================================
   // Summary registers and write count
@@ -165,10 +179,11 @@ module hz_sched_dir
   // The oldest starving entry sets the direction over every other trigger.
   // A domain at its cap or an urgent write starts a solo turn, which costs the
   // other domains two turnarounds, so solo turns are spaced by TRIGGER_GAP
-  // cycles. A solo turn serves every write that the domains at their cap had
-  // queued when it started. Ending it when the domain falls below its cap
+  // cycles, and cap turns also by their debt. A solo turn serves every write
+  // that the domains at their cap had queued when it started. Ending it when the domain falls below its cap
   // would leave the rest of its writes for the next turn, one gap later.
-  assign solo_trigger = (wr_urgent_r || wr_cap_r) && (gap_r == '0);
+  assign solo_trigger = (wr_urgent_r || (wr_cap_r && (debt_r == '0))) &&
+                        (gap_r == '0);
   assign want_write = head_write_r ||
                       (!head_read_r && ((wr_count_r >= i_ctrl.wq_high) || solo_trigger ||
                                         idle_done));
@@ -218,30 +233,80 @@ module hz_sched_dir
   // Writes queued by the domains at their cap when a solo turn starts
   always_comb begin
     turn_set_nxt = turn_set_r & i_wq_pending;
+    turn_dom_nxt = turn_dom_r;
     if ((dir_nxt == DIR_READ) || !solo_nxt) begin
       turn_set_nxt = '0;
+      turn_dom_nxt = '0;
     end else if (dir_r == DIR_READ) begin
       turn_set_nxt = cap_entry;
+      turn_dom_nxt = dom_full & i_wr_dom_live;
+    end
+  end
+
+  // ===========================================================================
+  // Solo turn debt
+  // ===========================================================================
+  // Every cycle of a solo turn adds the weight of the domains with live work,
+  // and every cycle outside one pays back the weight of the last turn's
+  // domains. The cap trigger waits for the debt as well as for the gap, so a
+  // domain of weight w waits W / w cycles for every cycle of its solo turns,
+  // where W is the live weight. Urgent writes wait only for the gap.
+  always_comb begin
+    live_weight = '0;
+    turn_weight = '0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (i_rd_dom_live[d] || i_wr_dom_live[d]) begin
+        live_weight = live_weight + SUM_W'(i_dom_cfg[d].weight);
+      end
+      if (turn_dom_r[d]) begin
+        turn_weight = turn_weight + SUM_W'(i_dom_cfg[d].weight);
+      end
+    end
+  end
+
+  always_comb begin
+    debt_sum  = (DEBT_W + 1)'(debt_r) + (DEBT_W + 1)'(live_weight_r);
+    debt_nxt  = debt_r;
+    repay_nxt = repay_r;
+    if (!i_ctrl.enable) begin
+      debt_nxt = '0;
+    end else if ((dir_r == DIR_WRITE) && solo_r) begin
+      if (turn_weight != '0) begin
+        debt_nxt  = debt_sum[DEBT_W] ? '1 : debt_sum[DEBT_W-1:0];
+        repay_nxt = turn_weight;
+      end
+    end else if (debt_r > DEBT_W'(repay_r)) begin
+      debt_nxt = debt_r - DEBT_W'(repay_r);
+    end else begin
+      debt_nxt = '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dir_r       <= DIR_READ;
-      hold_r      <= '0;
-      idle_r      <= '0;
-      solo_r      <= 1'b0;
-      gap_r       <= '0;
-      turn_set_r  <= '0;
-      turn_live_r <= 1'b0;
+      dir_r         <= DIR_READ;
+      hold_r        <= '0;
+      idle_r        <= '0;
+      solo_r        <= 1'b0;
+      gap_r         <= '0;
+      turn_set_r    <= '0;
+      turn_live_r   <= 1'b0;
+      turn_dom_r    <= '0;
+      live_weight_r <= '0;
+      repay_r       <= '0;
+      debt_r        <= '0;
     end else begin
-      dir_r       <= dir_nxt;
-      hold_r      <= hold_nxt;
-      idle_r      <= idle_nxt;
-      solo_r      <= solo_nxt;
-      gap_r       <= gap_nxt;
-      turn_set_r  <= turn_set_nxt;
-      turn_live_r <= |(turn_set_r & i_wq_live);
+      dir_r         <= dir_nxt;
+      hold_r        <= hold_nxt;
+      idle_r        <= idle_nxt;
+      solo_r        <= solo_nxt;
+      gap_r         <= gap_nxt;
+      turn_set_r    <= turn_set_nxt;
+      turn_live_r   <= |(turn_set_r & i_wq_live);
+      turn_dom_r    <= turn_dom_nxt;
+      live_weight_r <= live_weight;
+      repay_r       <= repay_nxt;
+      debt_r        <= debt_nxt;
     end
   end
 
@@ -270,6 +335,9 @@ module hz_sched_dir
   a_turn_set_solo :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (turn_set_r != '0) |-> (dir_r == DIR_WRITE) && solo_r);
+  a_debt_repaid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (debt_r != '0) && !((dir_r == DIR_WRITE) && solo_r) |-> (repay_r != '0));
   a_count_max :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(wr_count_r) <= WQ_DEPTH);
 `endif

@@ -321,6 +321,47 @@ task automatic test_dir_cap_turn();
   drain(2000);
 endtask
 
+task automatic test_dir_cap_share();
+  int     waited;
+  int     turn;
+  longint turn_end;
+  longint gap;
+  dom_cfg[0].weight = 8'd30;
+  dom_cfg[1].wr_cap = 6'd32;
+  read_backlog();
+  start();
+  run_cycles(50);
+  for (int n = 0; n < 6; n++) begin
+    push(1'b1, 1, bank_index(1, n, 1), 9, n, 1'b0);
+  end
+  wait_fifo();
+  run_cycles(50);
+  check(!write_mode, "write mode below the cap");
+  dom_cfg[1].wr_cap = 6'd8;
+  wait_mode(1'b1, 40, waited);
+  check(write_mode, "no write mode for a domain at its write cap");
+  wait_mode(1'b0, 400, turn);
+  check(!write_mode, "write mode kept after the turn");
+  turn_end = cycle;
+
+  // Refill to the cap at once
+  dom_cfg[1].wr_cap = 6'd32;
+  for (int n = 0; n < 6; n++) begin
+    push(1'b1, 1, bank_index(1, n, 2), 11, n, 1'b0);
+  end
+  wait_fifo();
+  dom_cfg[1].wr_cap = 6'd8;
+  wait_mode(1'b1, 4000, waited);
+  check(write_mode, "no second turn for a domain at its write cap");
+  gap = cycle - turn_end;
+  check(gap >= 30 * longint'(turn) - 30, $sformatf(
+        "second turn %0d cycles after a turn of %0d cycles at weight 1 against 30", gap, turn));
+  $display("dir_cap_share: turn of %0d cycles, second turn %0d cycles later", turn, gap);
+  run_cycles(1);
+  check(mode_flips == 3, $sformatf("%0d direction changes up to the second turn", mode_flips));
+  drain(3000);
+endtask
+
 task automatic test_dir_idle();
   int waited;
   start();
@@ -539,6 +580,7 @@ task automatic run_test(string name);
     "dir_starve":    test_dir_starve();
     "dir_cap":       test_dir_cap();
     "dir_cap_turn":  test_dir_cap_turn();
+    "dir_cap_share": test_dir_cap_share();
     "dir_idle":      test_dir_idle();
     "dir_no_write":  test_dir_no_write();
     "dir_throttled": test_dir_throttled();
