@@ -937,8 +937,11 @@ class prd_tests;
             "change %0d in cycle %0d: expected requests in flight, %0d outstanding", step,
             x[step - 1], model.outstanding()));
     end
+    // The last setting gives every pair one ACT per period, and domain 6
+    // writes at its cap beside four domains of equal weight, so the backlog
+    // drains at the period rate. The limit only catches a hang.
     clocks(3 * prd_period);
-    drain(40000);
+    drain(60000);
     judged[2] = prd_quota.checked;
     $display("prd_quota_change: changes at %0d and %0d, ACTs judged %0d, %0d and %0d", x[0], x[1],
              judged[0], judged[1] - judged[0], judged[2] - judged[1]);
