@@ -199,8 +199,9 @@ top-level test.
 
 The model counts each event in the cycle that section 6.5 of the interface specification gives,
 and takes a clear to drop the events counted up to its access cycle. Episodes follow the timeline
-of section 3.3 of "Refresh, RFM and ALERT Back-Off" and periodic holds that of its section 6.4. The
-following table gives what the model derives for each episode.
+of section 3.3 of "Refresh, RFM and ALERT Back-Off" and periodic holds that of its section 6.4. An
+episode is a demand episode or a periodic hold according to the mode live at ``hz_prac`` in its
+start cycle (section 8.3). The following table gives what the model derives for each episode.
 
 ===================  ===============================================================================
 Item                 Derivation
@@ -208,11 +209,18 @@ Item                 Derivation
 Start s              f + 3 for a first low sample f with no episode active, e + 1 for a follow-on
 Window               the eight newest ACTs on slot 1 up to s - 1
 Charged domain       the heavy-hitter tracker after the commands up to s - 4, kept by a follow-on
+                     and by a hold that becomes a demand episode
 End check e          the last RFMab of the episode plus tRFM in cycles plus the settle time plus 1,
                      or later when the drain request or another RFMab requires it
+Hold end             g + 3 + S, g being the first cycle of the last run of ALERT_n high
 Stall cycles         f + 3 + B to e, a follow-on from its start, a periodic hold to g + 2 + S
-Demand RFMs          every RFMab on slot 1 from s to e of a demand episode
+Demand RFMs          every RFMab on slot 1 from s to e of a demand episode, the others in PRD_RFM
+ACT stop             no ACT on slot 1 in cycle y + 3 for any stall cycle y
 ===================  ===============================================================================
+
+Every ACT on slot 1 is checked against the ACT stop as it reaches the bus, because the stop acts on
+stage 1 of the scheduler, three cycles ahead of the bus. The stall cycles are the cycles of the
+STALL counter, so this check and the counter compare see the same episode.
 
 8.2 Heavy-hitter tracker
 ------------------------
@@ -230,10 +238,36 @@ charge every episode to domain 0, the RFM counter of domain 0 to equal the numbe
 bus, its ALERT counter to equal the number of episodes, and the RFM and STALL counters of the other
 domains to be zero.
 
-8.3 Not modelled
+8.3 Mode changes
 ----------------
 
-The model does not follow a periodic hold that becomes a demand episode at a switch to demand
-mode, nor a demand episode that ends in periodic mode, because no top-level test switches the mode
-with an ALERT in force. A test that changes the mode while RFMs are issued may turn off the RFM
-and PRD_RFM comparison, and the other counters are still compared.
+A mode applied at the interval boundary b is live at ``hz_prac`` from x = b + 1. The periodic tests
+name x to the model before the boundary. A test that only records the new mode does so a few
+cycles after the boundary, so the model then places the change at x of the nearest boundary and
+rewrites what it has already decided for the cycles from x on. The following table gives the
+outcome of an episode in force in cycle x, as in section 6.4 of "Refresh, RFM and ALERT Back-Off".
+
+=========================  =========================================================================
+Episode in force in x      Model
+=========================  =========================================================================
+Periodic hold, switch to   Demand episode from x + 1 with the hold's start, stop cycle and charged
+demand mode                domain. It owes ``rfm_count`` RFMabs per rank, its RFMabs from x + 1 on
+                           count in RFM, and it ends at its end check. No EPISODE or ALERT event is
+                           added.
+Demand episode, switch to  Completes under demand rules. A follow-on starts as a periodic hold with
+periodic mode              no stop bound, and a scheduled RFMab before the end check counts in RFM
+                           and moves the end check.
+=========================  =========================================================================
+
+A hold that ends in x or earlier is not in force in x, and an episode that starts in x or later
+takes the new mode. With the mode known, the RFM and PRD_RFM counters are compared across mode
+changes as well. ``prd_switch_demand``, ``prd_switch_periodic``, ``prd_mode_traffic``,
+``quota_switch_p2d``, ``quota_switch_d2p`` and ``quota_mode_traffic`` compare every counter with the
+model, besides their own checks of STALL, EPISODE and RFM against the specification.
+
+8.4 Not modelled
+----------------
+
+The maintenance tests that change the mode by their own register writes (``maint_apply_hammer``,
+``maint_periodic_alert``) still turn off the RFM and PRD_RFM comparison, and the other counters are
+still compared.

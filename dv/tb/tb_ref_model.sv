@@ -101,6 +101,19 @@ package tb_ref_pkg;
       cleared   = at;
     endfunction
 
+    // Takes back an event of bus cycle at that was counted in the wrong class
+    function void remove(longint signed at, longint unsigned amount = 1);
+      if (at + lag <= cleared) return;
+      total -= amount;
+      foreach (ev_cycle[i]) begin
+        if (ev_cycle[i] == at + lag && ev_amount[i] == amount) begin
+          ev_cycle.delete(i);
+          ev_amount.delete(i);
+          return;
+        end
+      end
+    endfunction
+
     // Value of a read whose setup phase is in cycle at
     function longint unsigned value(longint signed at);
       longint unsigned later;
@@ -126,6 +139,9 @@ package tb_ref_pkg;
     int unsigned   rfms;
     longint signed stall_first;
     longint signed stall_last;
+    longint signed finish;
+    longint signed demand_from;
+    longint signed converted;
     bit            open;
     string         detail;
   endclass
@@ -265,6 +281,12 @@ package tb_ref_pkg;
     // Live settings the counters and checks depend on
     bit              periodic;
     bit              rfm_class_unsure;
+    bit              mode_live;
+    bit              mode_before;
+    longint signed   mode_from;
+    bit              mode_pending;
+    bit              mode_pending_value;
+    longint signed   mode_pending_at;
     int unsigned     stop_bound;
     int unsigned     abo_settle;
     int unsigned     rfm_cycles;
@@ -300,6 +322,10 @@ package tb_ref_pkg;
     // Heavy-hitter charge, and its value at the end of each recent cycle
     tb_heavy_hitter  heavy;
     int              heavy_at      [longint signed];
+
+    // Recent RFMabs, each with the demand episode that counted it
+    longint signed   rfm_log_cycle  [$];
+    tb_episode       rfm_log_episode[$];
 
     function new();
       for (int d = 0; d < NUM_DOMAINS; d++) begin
@@ -374,6 +400,12 @@ package tb_ref_pkg;
       alert_low.delete();
       if (heavy != null) heavy.clear();
       heavy_at.delete();
+      rfm_log_cycle.delete();
+      rfm_log_episode.delete();
+      mode_live    = periodic;
+      mode_before  = periodic;
+      mode_from    = 0;
+      mode_pending = 0;
     endfunction
 
     function void error(string text);
@@ -658,6 +690,7 @@ package tb_ref_pkg;
       bank = {rank, bg, ba};
       case (cmd)
         CMD_ACT: begin
+          check_act_stop(bank);
           if (trace_valid) begin
             cnt_act[domain].add(now, now);
             check_act(domain, bank, row);
@@ -794,6 +827,126 @@ package tb_ref_pkg;
     endfunction
 
     // -------------------------------------------------------------------------
+    // Response mode
+    // -------------------------------------------------------------------------
+    // The mode changes at an interval boundary b and is live at hz_prac from
+    // x = b + 1. A test names x with set_mode. A test that only writes
+    // periodic does so a few cycles after the boundary, so the model takes
+    // the nearest boundary and treats the cycles already passed as in the
+    // past.
+    function void set_mode(bit value, longint signed live);
+      periodic = value;
+      if (value == mode_target()) return;
+      mode_pending       = 1;
+      mode_pending_value = value;
+      mode_pending_at    = live;
+    endfunction
+
+    local function bit mode_target();
+      return mode_pending ? mode_pending_value : mode_live;
+    endfunction
+
+    // Mode live at hz_prac in cycle at, a change not yet reached included
+    function bit mode_at(longint signed at);
+      if (mode_pending && at >= mode_pending_at) return mode_pending_value;
+      return (at >= mode_from) ? mode_live : mode_before;
+    endfunction
+
+    local function void follow_mode();
+      longint signed k;
+      if (periodic == mode_target()) return;
+      mode_pending       = 1;
+      mode_pending_value = periodic;
+      mode_pending_at    = now;
+      if (grid_start < 0 || now <= grid_start) return;
+      k = (now - grid_start + longint'(grid_period) / 2) / longint'(grid_period);
+      if (k >= 1) mode_pending_at = grid_start + k * longint'(grid_period) + 1;
+    endfunction
+
+    // The new mode takes effect in cycle x. A periodic hold in force in x
+    // becomes a demand episode in x + 1. An episode that the model started
+    // in x or later under the old mode takes the new one.
+    local function void take_mode();
+      longint signed x;
+      tb_episode     hold;
+      x            = mode_pending_at;
+      mode_before  = mode_live;
+      mode_live    = mode_pending_value;
+      mode_from    = x;
+      mode_pending = 0;
+
+      foreach (episodes[i]) begin
+        if (episodes[i].start >= x && episodes[i].periodic != mode_live)
+          retype(episodes[i], episodes[i].start);
+      end
+      if (mode_live) return;
+
+      hold = null;
+      if (episode_cur != null && episode_cur.periodic && episode_cur.start <= x) begin
+        hold = episode_cur;
+      end else if (episode_cur == null && episodes.size() != 0) begin
+        tb_episode last;
+        last = episodes[episodes.size() - 1];
+        if (last.periodic && last.start <= x && last.finish > x) begin
+          hold            = last;
+          hold.open       = 1;
+          hold.finish     = -1;
+          hold.stall_last = -1;
+          episode_cur     = hold;
+        end
+      end else if (episode_cur != null && episodes.size() > 1) begin
+        tb_episode last;
+        last = episodes[episodes.size() - 2];
+        if (last.periodic && last.start <= x && last.finish > x) begin
+          error($sformatf(
+                "periodic hold of cycle %0d in force at the switch to demand mode in %0d, and the model placed its end and the episode of cycle %0d after the switch",
+                last.start, x, episode_cur.start));
+        end
+      end
+      if (hold == null) return;
+      hold.converted = x + 1;
+      retype(hold, x + 1);
+    endfunction
+
+    // Turns an episode into the kind of the mode live at its start, or a hold
+    // into a demand episode from cycle from. RFMabs already counted from that
+    // cycle on move to the new class.
+    local function void retype(tb_episode e, longint signed from);
+      longint signed drain;
+      e.periodic = !e.periodic;
+      if (e.periodic) begin
+        e.requested   = 0;
+        e.demand_from = -1;
+      end else begin
+        e.requested   = NUM_RANKS * rfm_count;
+        e.demand_from = from;
+        if (e.follow) drain = e.start + 1;
+        else drain = (stop_bound >= 2) ? e.start - 1 + stop_bound : e.start + 1;
+        if (e.converted >= 0 && drain < e.converted + 1) drain = e.converted + 1;
+        e.drain = drain;
+      end
+      e.seen     = 0;
+      e.rfms     = 0;
+      e.last_rfm = -1;
+      foreach (rfm_log_cycle[i]) begin
+        if (rfm_log_cycle[i] < from || rfm_log_cycle[i] >= now) continue;
+        if (e.periodic && rfm_log_episode[i] == e) begin
+          cnt_rfm[e.charged].remove(rfm_log_cycle[i]);
+          cnt_prd_rfm.add(now, rfm_log_cycle[i]);
+          rfm_log_episode[i] = null;
+        end
+        if (!e.periodic && rfm_log_episode[i] == null) begin
+          cnt_prd_rfm.remove(rfm_log_cycle[i]);
+          cnt_rfm[e.charged].add(now, rfm_log_cycle[i]);
+          rfm_log_episode[i] = e;
+          if (e.seen < e.requested) e.seen++;
+          e.rfms++;
+          e.last_rfm = rfm_log_cycle[i];
+        end
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
     // ALERT episodes
     // -------------------------------------------------------------------------
     // Called every cycle out of reset with the ALERT_n of the cycle, before the
@@ -802,13 +955,16 @@ package tb_ref_pkg;
     // cycle before. The end check of a demand episode is only known two cycles
     // after it, so its end and any episode that follows are placed in the past.
     function void on_alert(bit alert_n);
+      // Kept for the longest settle time a hold end looks back over
       alert_low[now] = !alert_n;
-      if (alert_low.exists(now - 40)) alert_low.delete(now - 40);
+      if (alert_low.exists(now - 300)) alert_low.delete(now - 300);
       heavy_at[now - 1] = heavy.charged();
       if (heavy_at.exists(now - 40)) heavy_at.delete(now - 40);
 
+      follow_mode();
       if (episode_cur != null && !episode_cur.periodic) demand_end_check();
       if (episode_cur != null && episode_cur.periodic) hold_end_check();
+      if (mode_pending && now >= mode_pending_at) take_mode();
       if (episode_cur == null && low_in(now - 3)) start_episode(now, null);
     endfunction
 
@@ -831,6 +987,7 @@ package tb_ref_pkg;
       if (check < e.drain + 1) check = e.drain + 1;
       if (now < check + 3) return;
       e.stall_last = check;
+      e.finish     = check + 1;
       e.open       = 0;
       episode_cur  = null;
       if (low_in(check - 2)) begin
@@ -846,15 +1003,18 @@ package tb_ref_pkg;
     endfunction
 
     // A periodic hold ends in g + 3 + S, g being the first cycle of the last
-    // run of cycles with ALERT_n high
+    // run of cycles with ALERT_n high. A hold still in force when demand mode
+    // takes effect is left to take_mode.
     local function void hold_end_check();
       tb_episode e;
       e = episode_cur;
+      if (mode_pending && !mode_pending_value && now > mode_pending_at) return;
       for (longint signed c = now - 3 - abo_settle; c <= now - 3; c++) begin
         if (!alert_low.exists(c) || alert_low[c]) return;
       end
       e.stall_last = now - 1;
       if (e.stall_last < e.stall_first) e.stall_last = e.stall_first - 1;
+      e.finish = now;
       e.open = 0;
       episode_cur = null;
     endfunction
@@ -867,12 +1027,15 @@ package tb_ref_pkg;
       e.follow    = (previous != null);
       e.fall      = e.follow ? -1 : at - 3;
       e.previous  = previous;
-      e.periodic  = periodic;
+      e.periodic  = mode_at(at);
       e.open      = 1;
       e.seen      = 0;
       e.rfms      = 0;
       e.last_rfm  = -1;
       e.stall_last = -1;
+      e.finish    = -1;
+      e.converted = -1;
+      e.demand_from = e.periodic ? -1 : at;
       e.requested = e.periodic ? 0 : NUM_RANKS * rfm_count;
       if (e.follow) begin
         e.drain       = at + 1;
@@ -910,15 +1073,39 @@ package tb_ref_pkg;
     endfunction
 
     local function void on_rfm(logic [RANK_W-1:0] rank);
+      tb_episode e;
       heavy.rfm(rank);
-      if (episode_cur != null && !episode_cur.periodic) begin
-        if (episode_cur.seen < episode_cur.requested) episode_cur.seen++;
-        episode_cur.rfms++;
-        episode_cur.last_rfm = now;
-        cnt_rfm[episode_cur.charged].add(now, now);
+      e = episode_cur;
+      if (e != null && (e.periodic || now < e.demand_from)) e = null;
+      rfm_log_cycle.push_back(now);
+      rfm_log_episode.push_back(e);
+      while (rfm_log_cycle.size() > 16) begin
+        void'(rfm_log_cycle.pop_front());
+        void'(rfm_log_episode.pop_front());
+      end
+      if (e != null) begin
+        if (e.seen < e.requested) e.seen++;
+        e.rfms++;
+        e.last_rfm = now;
+        cnt_rfm[e.charged].add(now, now);
         return;
       end
       cnt_prd_rfm.add(now, now);
+    endfunction
+
+    // Activations stopped in cycle y keep every ACT off the bus in y + 3,
+    // because the stop acts on stage 1 of the scheduler
+    local function void check_act_stop(bank_idx_t bank);
+      for (int i = episodes.size() - 1, n = 0; i >= 0 && n < 4; i--, n++) begin
+        tb_episode e;
+        e = episodes[i];
+        if (now - 3 < e.stall_first) continue;
+        if (!e.open && now - 3 > e.stall_last) continue;
+        error($sformatf(
+              "ACT to bank %0d while activations are stopped in cycle %0d by the %s of cycle %0d",
+              bank, now - 3, e.periodic ? "periodic hold" : "episode", e.start));
+        return;
+      end
     endfunction
 
     // Stall cycles y of one domain with y + 1 in (cleared, at - 1]
@@ -945,8 +1132,10 @@ package tb_ref_pkg;
         e = episodes[i];
         $display(
             "[model] episode %0d: %s start %0d (ALERT_n fell %0d), window %b, charged %0d, %0d RFMs, last %0d, stall %0d..%0d",
-            i, e.periodic ? "periodic hold" : (e.follow ? "follow-on" : "demand"), e.start, e.fall,
-            e.window, e.charged, e.rfms, e.last_rfm, e.stall_first, e.stall_last);
+            i, e.periodic ? "periodic hold" : (e.converted >= 0 ? "hold turned demand" :
+            (e.follow ? "follow-on" : "demand")), e.start, e.fall, e.window, e.charged, e.rfms,
+            e.last_rfm, e.stall_first, e.stall_last);
+        if (e.converted >= 0) $display("[model]   demand episode from cycle %0d", e.converted);
         $display("[model]   %s", e.detail);
       end
     endfunction

@@ -122,8 +122,9 @@ class prd_tests;
     prd_quota.start(origin(), prd_period);
   endtask
 
-  // APPLY at the next interval boundary with ENABLE set. The model learns the
-  // setting before the boundary, so that no ACT is judged under the old one.
+  // APPLY at the next interval boundary with ENABLE set. The models learn the
+  // setting before the boundary, so that no ACT is judged under the old one,
+  // and the reference model takes the mode from x + 1, where hz_prac has it.
   task apply(output longint signed x);
     logic [31:0] data;
     while (model.boundary_after(cycle) - cycle < 12) @(posedge clk);
@@ -131,11 +132,11 @@ class prd_tests;
     while (model.boundary_after(cycle) - cycle < 8) @(posedge clk);
     x = model.boundary_after(cycle);
     prd_quota.apply(shadow, x);
+    model.set_mode(shadow.periodic, x + 1);
     csr_write(REG_APPLY, 32'd1);
     check(apb_access_cycle < x, $sformatf("APPLY write in cycle %0d, after the boundary %0d",
                                           apb_access_cycle, x));
     while (cycle < x) @(posedge clk);
-    model.periodic = shadow.periodic;
     clocks(4);
     csr_read(REG_APPLY, data);
     check(!data[0], $sformatf("APPLY still pending after the boundary in cycle %0d", x));
@@ -251,13 +252,14 @@ class prd_tests;
     return e;
   endfunction
 
-  // STALL summed over the domains and EPISODE against the figures of the
-  // specification, then both cleared with ALERT, because the reference model
-  // leaves the stall cycles of periodic holds unbounded
+  // The reference model compares every counter first. STALL summed over the
+  // domains and EPISODE are then checked against the figures of the
+  // specification on their own, and cleared with ALERT.
   task hold_counters(string what, longint signed expected_stall, int expected_episodes);
     longint unsigned value;
     longint unsigned sum;
     longint signed   setup;
+    check_counters();
     sum = 0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       counter_read(cnt_reg(d, CNT_STALL), value, setup);
@@ -671,7 +673,6 @@ class prd_tests;
     shadow.rot_len  = 1;
     for (int d = 4; d < 8; d++) use_domain(d, 1, 0);
     setup();
-    model.rfm_class_unsure = 1'b1;
     background(80);
     waive_falls();
 
@@ -738,7 +739,6 @@ class prd_tests;
     shadow.rot_len  = 1;
     for (int d = 4; d < 8; d++) use_domain(d, 1, 0);
     setup();
-    model.rfm_class_unsure = 1'b1;
     background(80);
     waive_falls();
 
@@ -810,7 +810,6 @@ class prd_tests;
     use_domain(0, old_quota, 0);
     for (int d = 4; d < 8; d++) use_domain(d, 1, 0);
     setup();
-    model.rfm_class_unsure = 1'b1;
     bank[0] = bank_of(0, 2, 2);
     bank[1] = bank_of(1, 5, 1);
 

@@ -600,8 +600,8 @@ class quota_tests;
   // A periodic hold in force at the switch to demand mode becomes a demand
   // episode with its charged domain (6.4). Its stall cycles run from f + 3 + B
   // to the end check e of its RFMs (3.3), and its RFMs after the switch count
-  // as demand RFMs. The reference model ends every periodic hold when ALERT_n
-  // rises, so STALL is checked here and cleared before the closing compare.
+  // as demand RFMs. These checks stand beside the reference model, which
+  // compares every counter first, and STALL is cleared after them.
   task quota_hold_counters(string name, longint signed switch_cycle);
     longint signed   f;
     longint signed   e;
@@ -613,6 +613,7 @@ class quota_tests;
     longint signed   setup;
     longint signed   rfm_q [$];
 
+    check_counters();
     f       = quota_falls[$];
     stop    = int'(cfg_abo[5:0]);
     charged = model.episodes[model.episodes.size() - 1].charged;
@@ -674,7 +675,6 @@ class quota_tests;
     period = 600;
     quota_clear_records();
     quota_start(to_demand, 1);
-    model.rfm_class_unsure = 1;
     origin = quota_origin();
     boundary = origin + 1365;
     quota_background(1, 3, 150);
@@ -691,6 +691,7 @@ class quota_tests;
     cfg_periodic = !to_demand;
     csr_write(REG_MODE, {31'd0, cfg_periodic});
     quota_quota.apply(boundary, cfg_periodic);
+    model.set_mode(cfg_periodic, boundary + 1);
     apply_and_wait(applied);
     check(applied == boundary, $sformatf("%s: apply expected at %0d, predicted %0d", name, boundary,
                                          applied));
@@ -744,7 +745,6 @@ class quota_tests;
     quota_flat(20);
     quota_clear_records();
     quota_start(0, 1);
-    model.rfm_class_unsure = 1;
     fabric.set_backpressure(10, 90);
     quota_background(0, 4, 400);
     for (int step = 0; step < 6; step++) begin
@@ -765,6 +765,7 @@ class quota_tests;
       end
       while (cycle < boundary - 30) @(posedge clk);
       quota_quota.apply(boundary, cfg_periodic);
+      model.set_mode(cfg_periodic, boundary + 1);
       apply_and_wait(applied);
       check(applied == boundary, $sformatf("mode change %0d: apply expected at %0d, predicted %0d",
                                            step, boundary, applied));
