@@ -210,8 +210,9 @@ Start s              f + 3 for a first low sample f with no episode active, e + 
 Window               the eight newest ACTs on slot 1 up to s - 1
 Charged domain       the heavy-hitter tracker after the commands up to s - 4, kept by a follow-on
                      and by a hold that becomes a demand episode
-End check e          the last RFMab of the episode plus tRFM in cycles plus the settle time plus 1,
-                     or later when the drain request or another RFMab requires it
+End check e          once each rank has had its ``rfm_count`` RFMabs, the last RFMab of the episode
+                     plus tRFM in cycles plus the settle time plus 1, or later when the drain
+                     request or another RFMab requires it
 Hold end             g + 3 + S, g being the first cycle of the last run of ALERT_n high
 Stall cycles         f + 3 + B to e, a follow-on from its start, a periodic hold to g + 2 + S
 Demand RFMs          every RFMab on slot 1 from s to e of a demand episode, the others in PRD_RFM
@@ -253,7 +254,10 @@ Episode in force in x      Model
 Periodic hold, switch to   Demand episode from x + 1 with the hold's start, stop cycle and charged
 demand mode                domain. It owes ``rfm_count`` RFMabs per rank, its RFMabs from x + 1 on
                            count in RFM, and it ends at its end check. No EPISODE or ALERT event is
-                           added.
+                           added. The first RFMab of each rank must be on the bus by a + 60, with
+                           a = x + 1, or by one cycle after the tRFC1 of a REFab of the rank on the
+                           bus by a + 2, or after the tRFM of a scheduled RFMab of the rank on the
+                           bus by x, when these end later. Stop bounds above 34 are exempt.
 Demand episode, switch to  Completes under demand rules. A follow-on starts as a periodic hold with
 periodic mode              no stop bound, and a scheduled RFMab before the end check counts in RFM
                            and moves the end check.
@@ -264,6 +268,20 @@ takes the new mode. With the mode known, the RFM and PRD_RFM counters are compar
 changes as well. ``prd_switch_demand``, ``prd_switch_periodic``, ``prd_mode_traffic``,
 ``quota_switch_p2d``, ``quota_switch_d2p`` and ``quota_mode_traffic`` compare every counter with the
 model, besides their own checks of STALL, EPISODE and RFM against the specification.
+
+The following table gives the top-level runs of this model on the RTL of this revision, every seed
+of each list, built with ``COVERAGE=0``.
+
+====================  ====  =================================================================================
+Test list             Runs  Result
+====================  ====  =================================================================================
+``tests_prd.list``    26    All pass
+``tests_quota.list``  6     All pass
+``tests_maint.list``  26    All pass
+``tests_core.list``   40    All pass
+``tests_iso.list``    5     All pass
+``tests_perf.list``   36    34 pass, ``write_stream`` seeds 1 and 2 fail as listed in ``dv/known_issues.txt``
+====================  ====  =================================================================================
 
 8.4 Not modelled
 ----------------

@@ -135,6 +135,9 @@ package tb_ref_pkg;
     longint signed drain;
     int unsigned   requested;
     int unsigned   seen;
+    int unsigned   rank_seen  [NUM_RANKS];
+    longint signed rank_first [NUM_RANKS];
+    bit            rank_late  [NUM_RANKS];
     longint signed last_rfm;
     int unsigned   rfms;
     longint signed stall_first;
@@ -281,6 +284,7 @@ package tb_ref_pkg;
     // Live settings the counters and checks depend on
     bit              periodic;
     bit              rfm_class_unsure;
+    int unsigned     rfc_cycles;
     bit              mode_live;
     bit              mode_before;
     longint signed   mode_from;
@@ -326,6 +330,10 @@ package tb_ref_pkg;
     // Recent RFMabs, each with the demand episode that counted it
     longint signed   rfm_log_cycle  [$];
     tb_episode       rfm_log_episode[$];
+    int              rfm_log_rank   [$];
+
+    // Two newest REFab per rank, for the RFM bound after a switch
+    longint signed   refab_cycle    [NUM_RANKS] [2];
 
     function new();
       for (int d = 0; d < NUM_DOMAINS; d++) begin
@@ -361,6 +369,7 @@ package tb_ref_pkg;
       stop_bound = 16;
       abo_settle = 8;
       rfm_cycles = (980 + 7) / 8;
+      rfc_cycles = (int'(TIMING_RESET.t_rfc1) + 7) / 8;
       rfm_count = 1;
       budget_switch = -1;
       grid_start = -1;
@@ -402,6 +411,8 @@ package tb_ref_pkg;
       heavy_at.delete();
       rfm_log_cycle.delete();
       rfm_log_episode.delete();
+      rfm_log_rank.delete();
+      for (int r = 0; r < NUM_RANKS; r++) refab_cycle[r] = '{-1, -1};
       mode_live    = periodic;
       mode_before  = periodic;
       mode_from    = 0;
@@ -716,7 +727,10 @@ package tb_ref_pkg;
         end
         CMD_PREA: for (int b = 0; b < BANKS_PER_RANK; b++) bank_open[{rank, 5'(b)}] = 0;
         CMD_PRESB: for (int g = 0; g < NUM_BG; g++) bank_open[{rank, 3'(g), ba}] = 0;
-        CMD_REFAB, CMD_REFSB: cnt_ref.add(now, now);
+        CMD_REFAB, CMD_REFSB: begin
+          cnt_ref.add(now, now);
+          if (cmd == CMD_REFAB) refab_cycle[rank] = '{refab_cycle[rank][1], now};
+        end
         CMD_RFMAB: on_rfm(rank);
         default: ;
       endcase
@@ -928,6 +942,10 @@ package tb_ref_pkg;
       e.seen     = 0;
       e.rfms     = 0;
       e.last_rfm = -1;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        e.rank_seen[r]  = 0;
+        e.rank_first[r] = -1;
+      end
       foreach (rfm_log_cycle[i]) begin
         if (rfm_log_cycle[i] < from || rfm_log_cycle[i] >= now) continue;
         if (e.periodic && rfm_log_episode[i] == e) begin
@@ -939,9 +957,7 @@ package tb_ref_pkg;
           cnt_prd_rfm.remove(rfm_log_cycle[i]);
           cnt_rfm[e.charged].add(now, rfm_log_cycle[i]);
           rfm_log_episode[i] = e;
-          if (e.seen < e.requested) e.seen++;
-          e.rfms++;
-          e.last_rfm = rfm_log_cycle[i];
+          demand_rfm(e, rfm_log_rank[i], rfm_log_cycle[i]);
         end
       end
     endfunction
@@ -982,7 +998,8 @@ package tb_ref_pkg;
       tb_episode     e;
       longint signed check;
       e = episode_cur;
-      if (e.seen < e.requested) return;
+      if (e.converted >= 0) check_switch_bound(e);
+      for (int r = 0; r < NUM_RANKS; r++) if (e.rank_seen[r] < e.requested / NUM_RANKS) return;
       check = e.last_rfm + tail_cycles();
       if (check < e.drain + 1) check = e.drain + 1;
       if (now < check + 3) return;
@@ -1036,6 +1053,11 @@ package tb_ref_pkg;
       e.finish    = -1;
       e.converted = -1;
       e.demand_from = e.periodic ? -1 : at;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        e.rank_seen[r]  = 0;
+        e.rank_first[r] = -1;
+        e.rank_late[r]  = 0;
+      end
       e.requested = e.periodic ? 0 : NUM_RANKS * rfm_count;
       if (e.follow) begin
         e.drain       = at + 1;
@@ -1079,18 +1101,63 @@ package tb_ref_pkg;
       if (e != null && (e.periodic || now < e.demand_from)) e = null;
       rfm_log_cycle.push_back(now);
       rfm_log_episode.push_back(e);
+      rfm_log_rank.push_back(int'(rank));
       while (rfm_log_cycle.size() > 16) begin
         void'(rfm_log_cycle.pop_front());
         void'(rfm_log_episode.pop_front());
+        void'(rfm_log_rank.pop_front());
       end
       if (e != null) begin
-        if (e.seen < e.requested) e.seen++;
-        e.rfms++;
-        e.last_rfm = now;
+        demand_rfm(e, int'(rank), now);
         cnt_rfm[e.charged].add(now, now);
         return;
       end
       cnt_prd_rfm.add(now, now);
+    endfunction
+
+    local function void demand_rfm(tb_episode e, int rank, longint signed at);
+      if (e.seen < e.requested) e.seen++;
+      if (e.rank_seen[rank] < e.requested / NUM_RANKS) e.rank_seen[rank]++;
+      if (e.rank_first[rank] < 0) e.rank_first[rank] = at;
+      e.rfms++;
+      e.last_rfm = at;
+    endfunction
+
+    // First RFMab of each rank after a hold became a demand episode, by the
+    // per-rank bound counted from the first request in a = x + 1. A REFab
+    // still in its tRFC1 at a, or a scheduled RFMab still in its tRFM at x,
+    // moves the bound to one cycle after that window. Stop bounds above 34
+    // are exempt.
+    local function void check_switch_bound(tb_episode e);
+      longint signed a;
+      if (stop_bound > 34) return;
+      a = e.converted;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        longint signed bound;
+        longint signed seen;
+        if (e.rank_late[r]) continue;
+        bound = a + 60;
+        foreach (refab_cycle[r][i]) begin
+          longint signed t;
+          t = refab_cycle[r][i];
+          if (t >= 0 && t <= a + 2 && t + rfc_cycles > a && t + rfc_cycles + 1 > bound)
+            bound = t + rfc_cycles + 1;
+        end
+        foreach (rfm_log_cycle[i]) begin
+          longint signed t;
+          t = rfm_log_cycle[i];
+          if (rfm_log_rank[i] == r && t <= a - 1 && t + rfm_cycles > a - 1 &&
+              t + rfm_cycles + 1 > bound)
+            bound = t + rfm_cycles + 1;
+        end
+        seen = e.rank_first[r];
+        if (seen >= 0 && seen <= bound) continue;
+        if (seen < 0 && now <= bound) continue;
+        e.rank_late[r] = 1;
+        error($sformatf(
+              "rank %0d: first RFMab of the hold turned demand episode in %0d expected by %0d, seen %0d",
+              r, a, bound, seen));
+      end
     endfunction
 
     // Activations stopped in cycle y keep every ACT off the bus in y + 3,
@@ -1135,7 +1202,10 @@ package tb_ref_pkg;
             i, e.periodic ? "periodic hold" : (e.converted >= 0 ? "hold turned demand" :
             (e.follow ? "follow-on" : "demand")), e.start, e.fall, e.window, e.charged, e.rfms,
             e.last_rfm, e.stall_first, e.stall_last);
-        if (e.converted >= 0) $display("[model]   demand episode from cycle %0d", e.converted);
+        if (e.converted >= 0) begin
+          $display("[model]   demand episode from cycle %0d, first RFMab per rank %p", e.converted,
+                   e.rank_first);
+        end
         $display("[model]   %s", e.detail);
       end
     endfunction
