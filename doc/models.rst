@@ -283,6 +283,10 @@ Test list             Runs  Result
 ``tests_perf.list``   36    34 pass, ``write_stream`` seeds 1 and 2 fail as listed in ``dv/known_issues.txt``
 ====================  ====  =================================================================================
 
+A copy of the model in which a hold is never turned into a demand episode was run on
+``prd_switch_demand`` seeds 1 to 8 and ``quota_switch_p2d`` seed 1. Every run failed on the compare
+of RFM, STALL and PRD_RFM against the model, and ``prd_switch_periodic`` seeds 1 to 6 still passed.
+
 8.4 Not modelled
 ----------------
 
