@@ -285,7 +285,8 @@ Test list             Runs  Result
 
 A copy of the model in which a hold is never turned into a demand episode was run on
 ``prd_switch_demand`` seeds 1 to 8 and ``quota_switch_p2d`` seed 1. Every run failed on the compare
-of RFM, STALL and PRD_RFM against the model, and ``prd_switch_periodic`` seeds 1 to 6 still passed.
+of RFM against the model (seed 1 of ``prd_switch_demand`` on STALL and PRD_RFM as well), and
+``prd_switch_periodic`` seeds 1 to 6 still passed.
 
 8.4 Not modelled
 ----------------
