@@ -58,20 +58,22 @@ throttled, as the queue guarantees. An entry is freed by a free input once its c
 done. ``hz_sched`` runs with a direction hold time (``MODE_HOLD``) of 4 cycles in place of 16, so
 that the traces of S4 stay short.
 
-The harness parameters below set its size. The starvation proof of section 4.1 uses the values of
-the last column.
+The harness parameters below set its size. The starvation tasks of sections 4.1 and 4.2 use the
+values of the last two columns.
 
-==============  ========================================  =======  ==============
-Parameter       Meaning                                   Default  ``sched:wait``
-==============  ========================================  =======  ==============
-``RQ_SLOTS``    live read entries (1 to 3)                3        1
-``WQ_SLOTS``    live write entries (1 or 2)               2        1
-``BANKS_FV``    banks in use, first ones of the list      4        2
-``STARVE_0``    threshold of domain 0, cycles             4        4
-``STARVE_1``    threshold of domain 1, cycles             7        7
-``MODE_HOLD``   direction hold time, cycles               4        4
-``WAIT_BOUND``  S4 bound, cooperative cycles              60       26
-==============  ========================================  =======  ==============
+==============  ========================================  =======  ==============  ===============
+Parameter       Meaning                                   Default  ``sched:wait``  ``sched:wait3``
+==============  ========================================  =======  ==============  ===============
+``RQ_SLOTS``    live read entries (1 to 3)                3        1               2
+``WQ_SLOTS``    live write entries (1 or 2)               2        1               1
+``BANKS_FV``    banks in use, first ones of the list      4        2               2
+``STARVE_0``    threshold of domain 0, cycles             4        4               4
+``STARVE_1``    threshold of domain 1, cycles             7        7               7
+``MODE_HOLD``   direction hold time, cycles               4        4               4
+``WAIT_BOUND``  S4 bound, cooperative cycles              60       26              33
+``ENV_RULES``   urgent writes and interval starts as      0        0               1
+                the queue and the refresh unit give them
+==============  ========================================  =======  ==============  ===============
 
 With fewer slots the first slots of a queue take indices 0, 1 and so on, and the last slot still
 takes the last index of its queue (15 and 7 at the small build). A single slot takes index 0.
@@ -82,6 +84,13 @@ reserve, the interval start and the write cap flags are free. S4 counts the wait
 in cooperative cycles, in which every bank is ready for every command that its state allows and
 no entry is throttled, no rank or bank is blocked, activations are not stopped and no maintenance
 reserve is set. The wait restarts in any other cycle.
+
+With ``ENV_RULES`` set, two of the free inputs follow the units that drive them in the controller.
+A write entry may be urgent only while a pending read entry of the same bank and row is valid,
+because the queue marks a write urgent only when a read of its block waits for it.
+``i_interval_start`` is high at most once in 64 cycles, because interval starts are tREFI apart
+(1365 cycles at the reset value). Both rules still allow more than the real units do, so a result
+with them holds for the controller.
 
 2 Properties
 ============
@@ -178,28 +187,28 @@ CI runs ``alert_rfm:bmc_free``, ``alert_rfm:cover``, ``sched:prove``, ``sched:wa
 and ``bmc_b7`` are not run by default, because ``bmc_free`` checks every bound from 0 to 7, and
 ``sched:bmc`` is not, because ``sched:prove`` proves the same properties without a bound.
 ``sched:wait_pdr``, which is S4 on the default harness, is left out because it is not decided
-(section 4.1), and ``sched:cover`` because it runs past the task limit. All of them run when named
-in ``PROOFS``. ``sched:wait_reach`` sets ``expect fail``, so it passes only when the engine returns
+(section 4.1), and ``sched:cover`` because it runs past the task limit. ``sched:wait3`` returns a
+counterexample to the service bound of three entries and ``sched:wait3_pdr`` is not decided
+(section 4.2), so neither is a check for CI. All of them run when named in ``PROOFS``. ``sched:wait_reach`` sets ``expect fail``, so it passes only when the engine returns
 a counterexample, and sby then returns 0, which the script reports as a pass.
 
 The following table gives the results and wall-clock times of ``make formal`` at the small build
-on this revision, run with ``JOBS=3`` on a shared 8-core machine beside the builds of other work,
+on this revision, run with ``JOBS=2`` on a shared 8-core machine beside the builds of other work,
 so the times are upper bounds. A BMC depth counts cycles from reset.
 
 ========================  ====================  ===================  =========  ========  ==========
 Task                      Properties            Engine               Depth      Result    Time (s)
 ========================  ====================  ===================  =========  ========  ==========
-``alert_rfm:bmc_free``    F1, F2, F3, B free    abc scorr, bmc3      40         pass      175
-``alert_rfm:cover``       reachability          smtbmc yices         40         pass      47
-``sched:prove``           S1, S2, S3            abc scorr, pdr       unbounded  pass      75
-``sched:wait``            S4, bound 26          abc scorr, pdr       unbounded  pass      114
-``sched:wait_reach``      S4, bound 20          abc scorr, pdr       step 28    fail as   26
+``alert_rfm:bmc_free``    F1, F2, F3, B free    abc scorr, bmc3      40         pass      155
+``alert_rfm:cover``       reachability          smtbmc yices         40         pass      29
+``sched:prove``           S1, S2, S3            abc scorr, pdr       unbounded  pass      36
+``sched:wait``            S4, bound 26          abc scorr, pdr       unbounded  pass      80
+``sched:wait_reach``      S4, bound 20          abc scorr, pdr       step 27    fail as   23
                                                                                 expected
 ========================  ====================  ===================  =========  ========  ==========
 
-The harness simulations of section 5 passed in the same run (``alert_rfm`` 17 s and ``sched`` 22 s,
-with their objects from the compiler cache, longest cooperative wait 43 cycles). The whole run took
-3 minutes.
+The harness simulations of section 5 passed in the same run (``alert_rfm`` 63 s and ``sched`` 92 s,
+longest cooperative wait 43 cycles). The whole run took 261 seconds.
 
 The bank list of the scheduler harness is built from the field widths of ``hz_pkg`` in this
 revision. Before, the fourth bank (rank 1) was written as a 6-bit constant, which the small build
@@ -336,6 +345,97 @@ not known to hold for five entries at the hold time of 4. On that harness S4 is 
 harness simulation of section 5, in which the longest cooperative wait was 43 cycles, and by
 ``a_starve_bound`` in the top-level tests.
 
+4.2 Three entries
+-----------------
+
+The service bound of the scheduler specification (section 7.2) gives the harness its own bound. In
+a cooperative cycle every bank is ready for every command that its state allows, so the DRAM rules
+of TURN, ROW and the drain are 0 cycles. The wait starts when the entry is starving and restarts in
+every cycle that is not cooperative, so STARVE, MAINT and ABO drop out. The following table gives
+the terms at the harness hold time of 4 cycles.
+
+=========  ==========================  ======
+Term       Harness value               Cycles
+=========  ==========================  ======
+TURN       MODE_HOLD + 4               8
+ROW        4                           4
+HEAD       3                           3
+ENTRY      max(TURN, ROW) + HEAD       11
+=========  ==========================  ======
+
+With N live entries the bound is N x ENTRY, which is 22 cycles for two entries, 33 for three and
+55 for five. The worst case of 26 cycles of the two-entry harness (section 4.1) is already above
+its 22 cycles.
+
+``sched:wait3`` runs ``abc bmc3`` on two reads and one write in two banks, with ``ENV_RULES`` set,
+at the bound of 33, and must return a counterexample. The following table gives the runs of this
+harness and of the same harness without ``ENV_RULES`` at the small build. A step counts cycles
+from reset, and no run returned a wait of B cycles that ended before step B + 7. The time is the
+wall-clock time of the task.
+
+=========  ===========  =====  ==================================  ========
+Entries    Env. rules   Bound  Result                              Time (s)
+=========  ===========  =====  ==================================  ========
+2 R, 1 W   no           33     fail (step 40)                      72
+2 R, 1 W   no           39     fail (step 46)                      72
+2 R, 1 W   no           45     none to step 52, stopped            547
+1 R, 2 W   no           33     fail (step 40)                      79
+2 R, 1 W   yes          33     fail (step 40)                      51
+2 R, 1 W   yes          39     fail (step 46)                      57
+2 R, 1 W   yes          40     fail (step 48)                      92
+2 R, 1 W   yes          41     none to step 48, stopped            695
+2 R, 1 W   yes          42     none to step 49, stopped            750
+2 R, 1 W   yes          45     none to step 51, stopped            395
+=========  ===========  =====  ==================================  ========
+
+The trace of the bound of 40 was replayed in the Yosys simulator and read. All three entries use
+bank 1. A read (RQ15) and a write (WQ0) of domain 1 enter in cycle 1, and a read (RQ0) of domain 0
+with the other row enters in cycle 2. A grant in cycle t was chosen by stage 1 in cycle t - 2.
+
+#. RQ0 is starving in cycle 6 and waits from cycle 7. Its ACT, chosen before any entry was
+   starving, is granted in cycle 6, and RQ0 is the head in cycles 8 and 9. The single write reaches
+   ``ctrl.wq_high`` (1 in this harness) and turns the direction to write in cycle 8.
+#. WQ0 and RQ15 are starving in cycle 8. WQ0, the older, is the head from cycle 10. It precharges
+   RQ0's row in cycle 12, opens its own in cycle 16 and gets its WR in cycle 20.
+#. RQ15 is the head from cycle 24 and hits the open row, but a PRE for the miss of RQ0 is granted
+   in cycle 24. Stage 1 chose it in cycle 22, with no head known and still in write mode, so the
+   read hit of RQ15 did not hold the row. RQ15 gets its ACT in cycle 28 and its RDA in cycle 32.
+#. RQ0 is the head again from cycle 36, where its ACT is granted. A new write to bank 0 entered in
+   cycle 33. The direction logic registers the head once more, so in cycle 36 it still saw no head,
+   and the write count turned the direction to write for the hold time. The new write gets its WRA
+   in cycle 42, and RQ0 gets its RDA in cycle 46, its 40th cooperative cycle.
+
+Every step follows the rules of the scheduler specification, and the inputs that the trace uses
+are ones that the queue and the other units can give, so the trace is a real case of a wait above
+the bound of section 7.2 in the harness. The bound counts one ENTRY for each older head and one for
+the entry's own service. It does not count the service that an entry starts as the head and loses
+to an older entry whose threshold is longer (item 1), nor the row commands and direction changes
+that stage 1 chooses in the two cycles after a head is served, before the next head is known (items
+3 and 4). Whether ``a_starve_bound`` at the reset timing set of the top level is exceeded was not
+checked.
+
+``sched:wait3`` itself maps the undefined and undriven values of the model to 0, as the replay
+does, because ``yosys-witness`` stops on a ``bmc3`` witness that sets the free inputs which stand
+for them. It returned the counterexample of the bound of 33 at step 40 in 43 seconds.
+
+The waits of 40 cycles leave the worst case of this harness open, because the runs at 41 and
+above were stopped at or before step B + 7. The following table gives the
+attempts to prove a bound on this harness with ``ENV_RULES`` set. Each ran beside one other solver
+process on the shared machine, and the time is the wall-clock time at which it was stopped.
+
+========================================  =====  =====================================  ========
+Engine                                    Bound  State when stopped                     Time (s)
+========================================  =====  =====================================  ========
+``abc pdr`` (``sched:wait3_pdr``)         41     frame 43, twelfth anytime pass,        1500
+                                                 outputs timed out
+``abc pdr``                               48     frame 51, twelfth anytime pass         1500
+``smtbmc --induction yices``, depth 56,   48     no inductive length found in the       900
+no added invariants                              first 14 lengths tried
+========================================  =====  =====================================  ========
+
+S4 with three entries is therefore not decided at any bound. Its worst case is at least 40
+cycles, above the 33 cycles of the service bound.
+
 5 Simulation of the properties
 ==============================
 
@@ -363,6 +463,6 @@ The following are outside these proofs:
   from the cycle an entry is starving.
 * Queue traffic with more than five live entries.
 * S4 with more than one read and one write entry or more than two banks, which is undecided
-  (section 4.1), and in any case S4 with readiness, blocks or throttles that are withheld or toggled
+  (sections 4.1 and 4.2), and in any case S4 with readiness, blocks or throttles that are withheld or toggled
   inside the wait, and the direction hold time of 16 cycles.
 * Per-ID order and loss or duplication in the read response path of ``hz_axi_front``.

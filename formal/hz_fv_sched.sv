@@ -12,7 +12,8 @@ module hz_fv_sched
     parameter int WQ_SLOTS   = 2,     // live write entries, 1 or 2
     parameter int BANKS_FV   = 4,     // banks in use, 1, 2 or 4
     parameter int STARVE_0   = 4,     // thresholds of domains 0 and 1, cycles after enqueue
-    parameter int STARVE_1   = 7
+    parameter int STARVE_1   = 7,
+    parameter bit ENV_RULES  = 1'b0   // urgent writes and interval starts as the units give them
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -551,6 +552,39 @@ module hz_fv_sched
       assume (!i_rst_n);
     end else begin
       assume (i_rst_n);
+    end
+  end
+
+  // Environment rules
+  localparam int INTERVAL_GAP = 64;
+
+  logic [$clog2(INTERVAL_GAP+1)-1:0] since_interval_r;
+  logic [                 SLOTS-1:0] read_behind;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_interval_start) begin
+      since_interval_r <= '0;
+    end else if (int'(since_interval_r) < INTERVAL_GAP) begin
+      since_interval_r <= since_interval_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    read_behind = '0;
+    for (int w = RQ_SLOTS; w < SLOTS; w++) begin
+      for (int r = 0; r < RQ_SLOTS; r++) begin
+        read_behind[w] |= valid_r[r] && pending_r[r] && (bank_sel_r[r] == bank_sel_r[w]) &&
+                          (row_r[r] == row_r[w]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (ENV_RULES && i_rst_n && !init_r) begin
+      // The queue marks a write urgent only while a read of its block waits for it
+      assume ((urgent & ~read_behind) == '0);
+      // Interval starts are tREFI apart, 1365 cycles at the reset timing set
+      assume (!i_interval_start || (int'(since_interval_r) == INTERVAL_GAP));
     end
   end
 `else

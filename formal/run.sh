@@ -23,8 +23,10 @@ SIZES=${SIZES:-"-D HZ_REDUCED"}
 # sched:prove covers the same properties without a bound, and its AIG step
 # needs several GB beside the test builds. sched:wait_pdr (the starvation
 # bound on the five-entry harness) is left out because it is not decided,
-# and sched:cover because it runs past the task limit. All of them run on request
-# with PROOFS, and doc/formal.rst records their state.
+# and sched:cover because it runs past the task limit. sched:wait3 returns a
+# counterexample to the service bound of three entries and sched:wait3_pdr is
+# not decided, so neither is a check for CI. All of them run on request with
+# PROOFS, and doc/formal.rst records their state.
 PROOFS=${PROOFS:-"alert_rfm:bmc_free alert_rfm:cover sched:prove sched:wait sched:wait_reach"}
 
 # Harness simulations with the concurrent assertions, as "harness:runs"

@@ -140,10 +140,14 @@ fail CI. The other items are weaknesses or features that are not built yet.
   in force at a switch to demand mode into a demand episode, so the tests of that switch check the
   STALL count of the episode against the specification themselves.
 - The formal starvation property (S4) is proved only on a scheduler harness with one read and one
-  write entry in two banks. With more entries it is not decided, and its bound of 60 cycles for five
-  entries is checked by simulation only (doc/formal.rst). The counterexamples of smaller bounds show
-  a row command picked for another entry in the cycles after a head is served, which costs the next
-  head its own PRE and ACT.
+  write entry in two banks, with a worst case of 26 cycles. The service bound of the scheduler
+  specification (section 7.2) gives that harness 22 cycles and a harness with two reads and one
+  write 33 cycles, and `abc bmc3` returns waits of 40 cycles on the latter, with the queue's rule
+  for urgent writes and the spacing of interval starts assumed (doc/formal.rst, section 4.2). An
+  entry that is head first loses the head to older entries with a longer threshold, and in the two
+  cycles after each head is served stage 1 picks row commands and the direction without a head.
+  The bound does not count these cycles. With five entries S4 is not decided, and its bound of 60
+  cycles is checked by simulation only.
 - The full-size design does not meet timing before placement: `hz_axi_front` and `hz_req_queue`
   fail through one unbuffered net of fanout 387 that gates the quota and phase vectors in demand
   mode (doc/synthesis.rst, section 2). Registering those vectors or duplicating the mode flag is
