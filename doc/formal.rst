@@ -399,15 +399,17 @@ with the other row enters in cycle 2. A grant in cycle t was chosen by stage 1 i
    RQ0's row in cycle 12, opens its own in cycle 16 and gets its WR in cycle 20.
 #. RQ15 is the head from cycle 24 and hits the open row, but a PRE for the miss of RQ0 is granted
    in cycle 24. Stage 1 chose it in cycle 22, with no head known and still in write mode, so the
-   read hit of RQ15 did not hold the row. RQ15 gets its ACT in cycle 28 and its RDA in cycle 32.
+   read hit of RQ15 did not hold the row. Section 7.1 of the scheduler specification lets no PRE
+   reach the row of a head that hits, but this PRE was chosen before the head was known. RQ15 gets
+   its ACT in cycle 28 and its RDA in cycle 32.
 #. RQ0 is the head again from cycle 36, where its ACT is granted. A new write to bank 0 entered in
    cycle 33. The direction logic registers the head once more, so in cycle 36 it still saw no head,
    and the write count turned the direction to write for the hold time. The new write gets its WRA
    in cycle 42, and RQ0 gets its RDA in cycle 46, its 40th cooperative cycle.
 
-Every step follows the rules of the scheduler specification, and the inputs that the trace uses
-are ones that the queue and the other units can give, so the trace is a real case of a wait above
-the bound of section 7.2 in the harness. The bound counts one ENTRY for each older head and one for
+Apart from the PRE of item 3, every step follows the rules of the scheduler specification, and the
+inputs that the trace uses are ones that the queue and the other units can give, so the trace is a
+real case of a wait above the bound of section 7.2 in the harness. The bound counts one ENTRY for each older head and one for
 the entry's own service. It does not count the service that an entry starts as the head and loses
 to an older entry whose threshold is longer (item 1), nor the row commands and direction changes
 that stage 1 chooses in the two cycles after a head is served, before the next head is known (items
@@ -419,9 +421,11 @@ does, because ``yosys-witness`` stops on a ``bmc3`` witness that sets the free i
 for them. It returned the counterexample of the bound of 33 at step 40 in 43 seconds.
 
 The waits of 40 cycles leave the worst case of this harness open, because the runs at 41 and
-above were stopped at or before step B + 7. The following table gives the
-attempts to prove a bound on this harness with ``ENV_RULES`` set. Each ran beside one other solver
-process on the shared machine, and the time is the wall-clock time at which it was stopped.
+above were stopped at or before step B + 7. The following table gives the attempts to prove a bound
+on this harness with ``ENV_RULES`` set. The runs marked "zero" used the model of ``sched:wait3``,
+in which the undefined and undriven values are 0. Its AIG has about a sixth of the AND gates (3,309
+in place of 20,291 at the bound of 41). Each run shared the machine with one other solver process,
+and the time is the wall-clock time at which it was stopped.
 
 ========================================  =====  =====================================  ========
 Engine                                    Bound  State when stopped                     Time (s)
@@ -429,6 +433,8 @@ Engine                                    Bound  State when stopped             
 ``abc pdr`` (``sched:wait3_pdr``)         41     frame 43, twelfth anytime pass,        1500
                                                  outputs timed out
 ``abc pdr``                               48     frame 51, twelfth anytime pass         1500
+``abc pdr``, zero                         41     frame 41, twelfth anytime pass         1500
+``abc pdr``, zero                         48     frame 50, twelfth anytime pass         1500
 ``smtbmc --induction yices``, depth 56,   48     no inductive length found in the       900
 no added invariants                              first 14 lengths tried
 ========================================  =====  =====================================  ========
