@@ -369,9 +369,10 @@ its 22 cycles.
 
 ``sched:wait3`` runs ``abc bmc3`` on two reads and one write in two banks, with ``ENV_RULES`` set,
 at the bound of 33, and must return a counterexample. The following table gives the runs of this
-harness and of the same harness without ``ENV_RULES`` at the small build. A step counts cycles
-from reset, and no run returned a wait of B cycles that ended before step B + 7. The time is the
-wall-clock time of the task.
+harness and of the same harness without ``ENV_RULES`` at the small build. The rows marked "zero"
+used the model of ``sched:wait3`` described below. A step counts cycles from reset, and no run
+returned a wait of B cycles that ended before step B + 7. The time is the wall-clock time of the
+task.
 
 =========  ===========  =====  ==================================  ========
 Entries    Env. rules   Bound  Result                              Time (s)
@@ -386,6 +387,8 @@ Entries    Env. rules   Bound  Result                              Time (s)
 2 R, 1 W   yes          41     none to step 48, stopped            695
 2 R, 1 W   yes          42     none to step 49, stopped            750
 2 R, 1 W   yes          45     none to step 51, stopped            395
+2 R, 1 W   yes, zero    41     none to step 50, stopped            1200
+2 R, 1 W   yes, zero    43     none to step 51, stopped            1200
 =========  ===========  =====  ==================================  ========
 
 The trace of the bound of 40 was replayed in the Yosys simulator and read. All three entries use
@@ -421,7 +424,7 @@ does, because ``yosys-witness`` stops on a ``bmc3`` witness that sets the free i
 for them. It returned the counterexample of the bound of 33 at step 40 in 43 seconds.
 
 The waits of 40 cycles leave the worst case of this harness open, because the runs at 41 and
-above were stopped at or before step B + 7. The following table gives the attempts to prove a bound
+above were stopped by step B + 9. The following table gives the attempts to prove a bound
 on this harness with ``ENV_RULES`` set. The runs marked "zero" used the model of ``sched:wait3``,
 in which the undefined and undriven values are 0. Its AIG has about a sixth of the AND gates (3,309
 in place of 20,291 at the bound of 41). Each run shared the machine with one other solver process,
