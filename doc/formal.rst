@@ -438,8 +438,8 @@ Engine                                    Bound  State when stopped             
 ``abc pdr``                               48     frame 51, twelfth anytime pass         1500
 ``abc pdr``, zero                         41     frame 41, twelfth anytime pass         1500
 ``abc pdr``, zero                         48     frame 50, twelfth anytime pass         1500
-``smtbmc --induction yices``, depth 56,   48     no inductive length found in the       900
-no added invariants                              first 14 lengths tried
+``smtbmc --induction yices``              48     depth 56, no added invariants, no      900
+                                                 inductive length in 14 tried
 ========================================  =====  =====================================  ========
 
 S4 with three entries is therefore not decided at any bound. Its worst case is at least 40
