@@ -119,26 +119,15 @@ survived.
 
 ## Known issues
 
-The failing tests below stay in the suite and are listed in `dv/known_issues.txt`, so they do not
-fail CI. The other items are weaknesses or features that are not built yet.
+`dv/known_issues.txt` lists no failing test. The items below are weaknesses or faults that no
+test of the suite fails on.
 
-- `write_stream` seeds 1 and 2: the writes of a domain at its write cap wait up to 812 and 1057
-  cycles, where the test allows 512 and the starvation threshold is 1024. Every write turn started
-  by the write-cap trigger lasts only the 16-cycle hold time and serves about five writes, and the
-  next such turn waits for the 256-cycle trigger gap. A turn that lasts until the recorded writes of
-  the capped domain are served brings the waits to 287 and 294 cycles, but lowers `hammer_budget`
-  seed 2 from 0.864 to 0.846, below the requirement of 0.85, so it is not in the design. Variants
-  that also keep reads from opening the writer's banks before such a turn met one of the two
-  limits and missed the other. About half of the writer's ACTs close unused before their WR.
 - A long write burst (longer than its domain's write cap) that waits for its domain's rotation
   phase in periodic mode holds the AW channel for every domain, up to 2,525 cycles in
   `prd_long_burst`, because AXI write data must follow address order. Only an upstream regulator
   that sends long bursts in phase, or splits them to the write cap, avoids this (doc/interface.rst,
   section 3.4). A stream whose rows close between its beats can also reach its quota and stall in
   mid-burst until its next period in phase.
-- The reference model ends every periodic hold when ALERT_n rises and does not turn a hold that is
-  in force at a switch to demand mode into a demand episode, so the tests of that switch check the
-  STALL count of the episode against the specification themselves.
 - The formal starvation property (S4) is proved only on a scheduler harness with one read and one
   write entry in two banks, with a worst case of 26 cycles. The service bound of the scheduler
   specification (section 7.2) gives that harness 22 cycles and a harness with two reads and one
@@ -146,8 +135,10 @@ fail CI. The other items are weaknesses or features that are not built yet.
   for urgent writes and the spacing of interval starts assumed (doc/formal.rst, section 4.2). An
   entry that is head first loses the head to older entries with a longer threshold, and in the two
   cycles after each head is served stage 1 picks row commands and the direction without a head.
-  The bound does not count these cycles. With five entries S4 is not decided, and its bound of 60
-  cycles is checked by simulation only.
+  The bound does not count these cycles. In that trace a PRE picked while there was no head reaches
+  the bus in the cycle in which a read with a row hit becomes the head, and closes its row, which
+  section 7.1 of the scheduler specification rules out. That is a scheduler fault and is not fixed.
+  With five entries S4 is not decided, and its bound of 60 cycles is checked by simulation only.
 - The full-size design does not meet timing before placement: `hz_axi_front` and `hz_req_queue`
   fail through one unbuffered net of fanout 387 that gates the quota and phase vectors in demand
   mode (doc/synthesis.rst, section 2). Registering those vectors or duplicating the mode flag is
