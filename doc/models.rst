@@ -234,6 +234,83 @@ domains to be zero.
 ----------------
 
 The model does not follow a periodic hold that becomes a demand episode at a switch to demand
-mode, nor a demand episode that ends in periodic mode, because no top-level test switches the mode
-with an ALERT in force. A test that changes the mode while RFMs are issued may turn off the RFM
-and PRD_RFM comparison, and the other counters are still compared.
+mode, nor a demand episode that ends in periodic mode. A test that changes the mode while RFMs are
+issued may turn off the RFM and PRD_RFM comparison, and a test in which a periodic hold is in force
+at a switch to demand mode turns off the STALL comparison. The other counters are still compared.
+
+8.4 Mixed-feature tests
+-----------------------
+
+The tests of ``dv/tb/tests_mix.list`` combine the features that the other top-level tests take one
+at a time, with every choice drawn from the seed. All 16 domains send reads and writes of every
+burst type, of sizes from 1 to 64 bytes and of up to 256 beats, into four address regions that
+several domains share, with IDs from one pool of 16 that the domains share. Some domains also send
+bursts with decode, burst type, wrap length, size and exclusive errors, and one domain may be
+disabled, so that its bursts get SLVERR. One to four hot domains keep to two rows of one or two
+banks and raise ALERT through the row counters of the DRAM model. Weight (0 to 8), read cap (2 to
+64), write cap (4 to 32), budget (none or 4 to 24) and starvation threshold (256 to 4096 cycles)
+are drawn per domain and changed for random domains at random interval boundaries while traffic
+runs.
+
+Every read is checked against the model, every counter is compared exactly in mid-run and at the
+end, and the DRAM model checks every timing, refresh and ALERT rule. A run that does not drain
+fails on the watchdog. The following table gives the tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Test
+     - Scenario
+   * - ``mix_demand``
+     - Demand mode with random refresh settings (all-bank or same-bank, postponement and pull-in
+       limits 0 to 4), stop bound 2 to 34, 1, 2 or 4 RFMs per episode and settle time 2 to 16.
+       Two rounds of traffic, each with five applies of shadow changes, random counter clears and
+       a counter check in mid-run. Between the rounds the ports are drained, ENABLE is cleared and
+       the refresh and ABO settings are drawn again, because they are CFG registers.
+   * - ``mix_alert``
+     - As ``mix_demand`` with two to four hot domains and one round, with ALERT raised in the DRAM
+       model on a random rank at ten random times, about half of them up to 60 cycles after a
+       refresh. The DRAM model needs 1 to 4 RFMs to release ALERT, at receipt or at the end of
+       tRFM.
+   * - ``mix_modes``
+     - Eight applies at random boundaries, each switching between demand and periodic mode with a
+       probability of 0.7, redrawing quotas, phases and the rotation length (2 to 4) with a
+       probability of 0.4, and changing up to three domains. The period is 500 to 900 cycles, the
+       cap 6 to 10 at an ALERT threshold of 128, and the quotas of each phase sum to at most the
+       cap. A domain may be parked on a phase outside the rotation. ALERT is raised at random, and
+       falls whose episode starts in periodic mode are waived in the DRAM model and the monitor.
+       STATUS.PERIODIC_LIVE is read after every apply. The run ends in demand mode.
+   * - ``mix_weight_zero``
+     - Six domains with backlogs in one shared region. Three times, one or two of them get weight
+       0 at a boundary while they hold credit and queued requests, and their weights come back at
+       a later boundary.
+
+Weights change to 0 only in ``mix_weight_zero``. The other tests draw weight 0 at setup and 1 to 8
+in later changes. In ``mix_modes`` the quota model (``dv/tb/tb_ref_quota_grid.sv``) judges every
+ACT in periodic mode, with phase 0 in period 0 of each rank as section 6.7 of the interface
+specification gives it. In the period that holds an apply it accepts an ACT that meets either the
+old or the new quota and phase, and any ACT when the apply switches to periodic mode.
+
+The following table gives the results on this revision, from a build without coverage on a shared
+8-core machine, with the wall time of each run.
+
+===================  ======  ======  ===============================================================
+Test                 Seed    Result  Run
+===================  ======  ======  ===============================================================
+``mix_demand``       1       pass    31.0 s, 18 episodes, 398 error beats, 105 ACTs at budget
+``mix_demand``       2       pass    19.5 s, 5 episodes, 362 error beats, 25 ACTs at budget
+``mix_demand``       3       pass    35.8 s, 10 episodes, 573 error beats, 291 ACTs at budget
+``mix_alert``        1       pass    17.2 s, 12 episodes, 10 ALERTs raised
+``mix_alert``        2       pass    12.5 s, 14 episodes, 10 ALERTs raised
+``mix_alert``        3       pass    15.2 s, 12 episodes, 10 ALERTs raised
+``mix_modes``        1       pass    12.9 s, 5 mode switches, 153 ACTs judged by the quota model
+``mix_modes``        2       pass    10.2 s, 4 mode switches, 3 periodic holds, 153 ACTs judged
+``mix_modes``        3       pass    6.8 s, 6 mode switches, 1 periodic hold, 122 ACTs judged
+``mix_weight_zero``  1 to 3  fail    assertion ``a_credit_weight`` of ``hz_sched_elig`` at the
+                                     first apply boundary (cycles 1132, 1096 and 991)
+===================  ======  ======  ===============================================================
+
+No periodic hold was in force at a switch to demand mode and no demand episode ran into periodic
+mode in these runs, so the STALL comparison stayed on in every run.
+

@@ -10,9 +10,10 @@ package tb_ref_quota_grid_pkg;
   // the RFM grid alone. A rank's RFM periods are counted from its scheduled
   // RFMab slots: the ACTs after slot k and up to slot k + 1 belong to period
   // k + 1, and the ACTs before the first slot to period 0. The counts of a
-  // rank's banks start again at each of its slots. Which period number is
-  // phase 0 is not stated, so the offset is taken from the first ACT seen and
-  // must then hold for every domain.
+  // rank's banks start again at each of its slots. By default the period
+  // number of phase 0 is taken from the first ACT seen and must then hold for
+  // every domain. With spec_offset set, phase 0 is period 0 as interface
+  // section 6.7 gives it, and stays so across changes of the rotation length.
   class tb_ref_quota;
     longint signed   origin;
     longint signed   period;
@@ -30,6 +31,10 @@ package tb_ref_quota_grid_pkg;
     longint signed   mode_at;
 
     int unsigned     quota_prev [NUM_DOMAINS];
+    int unsigned     phase_prev [NUM_DOMAINS];
+    int unsigned     rot_prev;
+    bit              periodic_prev;
+    bit              spec_offset;
     longint signed   loose_low  [NUM_RANKS];
     longint signed   loose_high [NUM_RANKS];
     longint signed   cur_index  [NUM_RANKS];
@@ -55,11 +60,15 @@ package tb_ref_quota_grid_pkg;
       mode_at = -1;
       change_at = -1;
       rot_next = PRD_ROT_RESET;
+      rot_prev = PRD_ROT_RESET;
+      periodic_prev = 0;
+      spec_offset = 0;
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         quota[d] = 1;
         phase[d] = d % PRD_ROT_RESET;
         quota_next[d] = quota[d];
         quota_prev[d] = quota[d];
+        phase_prev[d] = phase[d];
         phase_next[d] = phase[d];
       end
       restart(-1);
@@ -96,8 +105,19 @@ package tb_ref_quota_grid_pkg;
       phase_next[domain] = new_phase;
     endfunction
 
+    function void use_spec_offset();
+      spec_offset = 1;
+      offset = 0;
+    endfunction
+
     function void set_rot_len(int unsigned value);
       rot_next = (value == 0) ? 1 : (value > 8) ? 8 : value;
+    endfunction
+
+    // Takes a change whose apply cycle has passed, so that the settings of a
+    // later apply cannot overwrite it before an ACT has taken it
+    function void settle(longint signed at);
+      take_changes(at);
     endfunction
 
     function void apply(longint signed at, bit periodic_mode);
@@ -133,21 +153,29 @@ package tb_ref_quota_grid_pkg;
     endfunction
 
     // The period that holds a change is judged against the larger of the old
-    // and new quota. After a switch into periodic mode the counts may hold
-    // demand-mode ACTs until the first slot whose quiet window starts after the
-    // switch, so those periods are not judged by quota.
+    // and new quota, and an ACT in it may follow the old or the new phase. After
+    // a switch into periodic mode the counts may hold demand-mode ACTs until the
+    // first slot whose quiet window starts after the switch, so those periods
+    // are not judged by quota or phase.
     local function void take_changes(longint signed at);
+      bit early;
       if (change_at < 0 || at < change_at) return;
       for (int r = 0; r < NUM_RANKS; r++) begin
         loose_low[r] = index_of(r, change_at);
         loose_high[r] = index_of(r, change_at + quiet);
       end
+      // An apply before enable is in force from the first cycle, so it has no
+      // period that the old settings may still govern
+      early = (origin >= 0 && change_at < origin);
+      periodic_prev = early ? periodic_next : periodic;
+      rot_prev = early ? rot_next : rot_len;
       for (int d = 0; d < NUM_DOMAINS; d++) begin
+        phase_prev[d] = early ? phase_next[d] : phase[d];
         quota_prev[d] = (periodic_next && !periodic) ? 255 : quota[d];
         quota[d] = quota_next[d];
         phase[d] = phase_next[d];
       end
-      if (rot_next != rot_len) offset = -1;
+      if (rot_next != rot_len && !spec_offset) offset = -1;
       rot_len = rot_next;
       periodic = periodic_next;
       change_at = -1;
@@ -176,7 +204,10 @@ package tb_ref_quota_grid_pkg;
         $display("[quota] cycle %0d: rank %0d period %0d taken as phase %0d from domain %0d",
                  at, rank, index, phase[domain], domain);
       end
-      if (phase_of(rank, index) != int'(phase[domain])) begin
+      if (phase_of(rank, index) != int'(phase[domain]) &&
+          !(index >= loose_low[rank] && index <= loose_high[rank] &&
+            (!periodic_prev ||
+             int'((index + longint'(offset)) % longint'(rot_prev)) == int'(phase_prev[domain])))) begin
         error($sformatf("ACT of domain %0d (phase %0d) to bank %0d in rank %0d period %0d, which is phase %0d",
                         domain, phase[domain], bank, rank, index, phase_of(rank, index)));
       end

@@ -130,6 +130,11 @@ fail CI. The other items are weaknesses or features that are not built yet.
   seed 2 from 0.864 to 0.846, below the requirement of 0.85, so it is not in the design. Variants
   that also keep reads from opening the writer's banks before such a turn met one of the two
   limits and missed the other. About half of the writer's ACTs close unused before their WR.
+- `mix_weight_zero` seeds 1 to 3: a domain weight changed to 0 at an apply while the domain has
+  queued requests stops the run on the assertion `a_credit_weight` of `hz_sched_elig` in the
+  cycle of the apply boundary. Weight 0 is a legal setting (doc/scheduler.rst, section 6), but the
+  specification does not say what becomes of the credit that a domain holds when its weight
+  changes. The other mixed-feature tests change weights only to values of 1 to 8.
 - A long write burst (longer than its domain's write cap) that waits for its domain's rotation
   phase in periodic mode holds the AW channel for every domain, up to 2,525 cycles in
   `prd_long_burst`, because AXI write data must follow address order. Only an upstream regulator
