@@ -278,9 +278,12 @@ fails on the watchdog. The following table gives the tests.
        probability of 0.7, redrawing quotas, phases and the rotation length (2 to 4) with a
        probability of 0.4, and changing up to three domains. The period is 500 to 900 cycles, the
        cap 6 to 10 at an ALERT threshold of 128, and the quotas of each phase sum to at most the
-       cap. A domain may be parked on a phase outside the rotation. ALERT is raised at random, and
-       falls whose episode starts in periodic mode are waived in the DRAM model and the monitor.
-       STATUS.PERIODIC_LIVE is read after every apply. The run ends in demand mode.
+       cap. A domain may be parked on a phase outside the rotation. ALERT is raised at random
+       times and, before half of the applies, 5 to 80 cycles ahead of the boundary. Falls whose
+       episode starts in periodic mode are waived in the DRAM model and the monitor. After a
+       periodic hold becomes a demand episode, the first RFMab must follow the boundary within 63
+       cycles unless an RFMab is inside its tRFM then. STATUS.PERIODIC_LIVE is read after every
+       apply. The run ends in demand mode.
    * - ``mix_weight_zero``
      - Six domains with backlogs in one shared region. Three times, one or two of them get weight
        0 at a boundary while they hold credit and queued requests, and their weights come back at
@@ -298,19 +301,23 @@ The following table gives the results on this revision, from a build without cov
 ===================  ======  ======  ===============================================================
 Test                 Seed    Result  Run
 ===================  ======  ======  ===============================================================
-``mix_demand``       1       pass    31.0 s, 18 episodes, 398 error beats, 105 ACTs at budget
-``mix_demand``       2       pass    19.5 s, 5 episodes, 362 error beats, 25 ACTs at budget
-``mix_demand``       3       pass    35.8 s, 10 episodes, 573 error beats, 291 ACTs at budget
-``mix_alert``        1       pass    17.2 s, 12 episodes, 10 ALERTs raised
-``mix_alert``        2       pass    12.5 s, 14 episodes, 10 ALERTs raised
-``mix_alert``        3       pass    15.2 s, 12 episodes, 10 ALERTs raised
-``mix_modes``        1       pass    12.9 s, 5 mode switches, 153 ACTs judged by the quota model
-``mix_modes``        2       pass    10.2 s, 4 mode switches, 3 periodic holds, 153 ACTs judged
-``mix_modes``        3       pass    6.8 s, 6 mode switches, 1 periodic hold, 122 ACTs judged
+``mix_demand``       1       pass    26.0 s, 18 episodes, 398 error beats, 105 ACTs at budget
+``mix_demand``       2       pass    12.0 s, 5 episodes, 362 error beats, 25 ACTs at budget
+``mix_demand``       3       pass    27.8 s, 10 episodes, 573 error beats, 291 ACTs at budget
+``mix_alert``        1       pass    14.0 s, 12 episodes, 10 ALERTs raised
+``mix_alert``        2       pass    10.5 s, 14 episodes, 10 ALERTs raised
+``mix_alert``        3       pass    10.2 s, 12 episodes, 10 ALERTs raised
+``mix_modes``        1       pass    9.3 s, 5 mode switches, 3 periodic holds, 2 of them in force
+                                     at a switch to demand mode, 93 ACTs judged by the quota model
+``mix_modes``        2       pass    6.1 s, 6 mode switches, 4 periodic holds, 1 demand episode in
+                                     force at a switch to periodic mode, 149 ACTs judged
+``mix_modes``        3       pass    5.8 s, 4 mode switches, 4 periodic holds, 1 of them in force
+                                     at a switch to demand mode, 102 ACTs judged
 ``mix_weight_zero``  1 to 3  fail    assertion ``a_credit_weight`` of ``hz_sched_elig`` at the
                                      first apply boundary (cycles 1132, 1096 and 991)
 ===================  ======  ======  ===============================================================
 
-No periodic hold was in force at a switch to demand mode and no demand episode ran into periodic
-mode in these runs, so the STALL comparison stayed on in every run.
+In seeds 1 and 3 of ``mix_modes`` the STALL comparison was left out (section 8.3). In each of the
+three holds that became demand episodes an RFMab was inside its tRFM at the switch, so the 63-cycle
+check was exempt, and the first RFMab followed the switch after 27, 13 and 9 cycles.
 

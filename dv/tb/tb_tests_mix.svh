@@ -17,6 +17,7 @@ longint signed mix_waived_at = -100;
 int unsigned   mix_conversions = 0;
 int unsigned   mix_demand_into_periodic = 0;
 int unsigned   mix_prd_holds = 0;
+longint signed mix_conversion_at[$];
 
 function automatic bit mix_periodic_at(longint signed at);
   if (mix_switch_at >= 0 && at >= mix_switch_at) return mix_switch_to;
@@ -29,6 +30,7 @@ always @(negedge clk) begin
     // episode, which the reference model does not follow (its STALL count).
     if (model.episode_cur != null && model.episode_cur.periodic && !mix_switch_to) begin
       mix_conversions++;
+      mix_conversion_at.push_back(cycle);
       counter_skip_stall = 1'b1;
       $display("[mix] cycle %0d: periodic hold in force at the switch to demand mode", cycle);
     end
@@ -383,8 +385,10 @@ class mix_tests;
     int unsigned   raised;
     logic [31:0]   status;
     int unsigned   period;
+    int unsigned   near_switch;
 
     rng = new(seed + 801);
+    near_switch = 0;
     watchdog_limit = 900000;
     disabled = NUM_DOMAINS;
     random_maintenance(0);
@@ -439,6 +443,24 @@ class mix_tests;
       mix_switch_to = cfg_periodic;
       mix_switch_at = boundary + 1;
       test_phase = $sformatf("apply %0d to %s mode", step, cfg_periodic ? "periodic" : "demand");
+      // ALERT shortly before some boundaries, so that a hold or an episode is in
+      // force when the mode changes
+      if (rng.chance(50)) begin
+        longint signed raise_at;
+        int unsigned   rank;
+        raise_at = boundary - rng.range(5, 80);
+        rank = rng.range(0, NUM_RANKS - 1);
+        fork
+          begin
+            wait_cycle(raise_at);
+            if (model.episode_cur == null && alert_n === 1'b1) begin
+              @(negedge clk);
+              perf_raise_alert(rank, 0);
+              near_switch++;
+            end
+          end
+        join_none
+      end
       apply_and_wait(applied);
       progress($sformatf("%s at boundary %0d", test_phase, applied));
       csr_read(REG_STATUS, status);
@@ -458,7 +480,31 @@ class mix_tests;
              period, prd_cap, prd_rot, switches, status);
     $display("mix_modes: %0d holds became demand episodes, %0d episodes ran into periodic mode",
              mix_conversions, mix_demand_into_periodic);
-    $display("mix_modes: %0d ALERTs raised", raised);
+    $display("mix_modes: %0d ALERTs raised at random, %0d shortly before an apply boundary",
+             raised, near_switch);
+    // After a hold became a demand episode, the first RFMab follows the
+    // boundary within 63 cycles unless an RFMab was inside its tRFM then
+    foreach (mix_conversion_at[i]) begin
+      longint signed x;
+      longint signed first;
+      bit            busy;
+      x = mix_conversion_at[i];
+      first = -1;
+      busy = 0;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        foreach (quota_rfm[r][k]) begin
+          longint signed at;
+          at = quota_rfm[r][k];
+          if (at > x - 1 - longint'(model.rfm_cycles) && at < x) busy = 1;
+          if (at >= x && (first < 0 || at < first)) first = at;
+        end
+      end
+      $display("mix_modes: hold became a demand episode in cycle %0d, first RFMab %0d%s", x, first,
+               busy ? ", an RFMab inside its tRFM" : "");
+      if (!busy) check(first >= 0 && first <= x - 1 + 63, $sformatf(
+            "first RFMab after the switch to demand mode at boundary %0d: by %0d, seen %0d",
+            x - 1, x - 1 + 63, first));
+    end
     check(switches >= 2, $sformatf("only %0d mode switches", switches));
     check(status[0] == (mix_prd_holds != 0), $sformatf(
           "STATUS.ALERT_PERIODIC %0d with %0d periodic holds", status[0], mix_prd_holds));
