@@ -248,49 +248,89 @@ cycles after the boundary, so the model then places the change at x of the neare
 rewrites what it has already decided for the cycles from x on. The following table gives the
 outcome of an episode in force in cycle x, as in section 6.4 of "Refresh, RFM and ALERT Back-Off".
 
-=========================  =========================================================================
-Episode in force in x      Model
-=========================  =========================================================================
-Periodic hold, switch to   Demand episode from x + 1 with the hold's start, stop cycle and charged
-demand mode                domain. It owes ``rfm_count`` RFMabs per rank, its RFMabs from x + 1 on
-                           count in RFM, and it ends at its end check. No EPISODE or ALERT event is
-                           added. The first RFMab of each rank must be on the bus by a + 60, with
-                           a = x + 1, or by one cycle after the tRFC1 of a REFab of the rank on the
-                           bus by a + 2, or after the tRFM of a scheduled RFMab of the rank on the
-                           bus by x, when these end later. Stop bounds above 34 are exempt.
-Demand episode, switch to  Completes under demand rules. A follow-on starts as a periodic hold with
-periodic mode              no stop bound, and a scheduled RFMab before the end check counts in RFM
-                           and moves the end check.
-=========================  =========================================================================
+=========================  ==================================================================
+8.5 Mixed-feature tests
+-----------------------
 
-A hold that ends in x or earlier is not in force in x, and an episode that starts in x or later
-takes the new mode. With the mode known, the RFM and PRD_RFM counters are compared across mode
-changes as well. ``prd_switch_demand``, ``prd_switch_periodic``, ``prd_mode_traffic``,
-``quota_switch_p2d``, ``quota_switch_d2p`` and ``quota_mode_traffic`` compare every counter with the
-model, besides their own checks of STALL, EPISODE and RFM against the specification.
+The tests of ``dv/tb/tests_mix.list`` combine the features that the other top-level tests take one
+at a time, with every choice drawn from the seed. All 16 domains send reads and writes of every
+burst type, of sizes from 1 to 64 bytes and of up to 256 beats, into four address regions that
+several domains share, with IDs from one pool of 16 that the domains share. Some domains also send
+bursts with decode, burst type, wrap length, size and exclusive errors, and one domain may be
+disabled, so that its bursts get SLVERR. One to four hot domains keep to two rows of one or two
+banks and raise ALERT through the row counters of the DRAM model. Weight (0 to 8), read cap (2 to
+64), write cap (4 to 32), budget (none or 4 to 24) and starvation threshold (256 to 4096 cycles)
+are drawn per domain and changed for random domains at random interval boundaries while traffic
+runs.
 
-The following table gives the top-level runs of this model on the RTL of this revision, every seed
-of each list, built with ``COVERAGE=0``.
+Every read is checked against the model, every counter is compared exactly in mid-run and at the
+end, and the DRAM model checks every timing, refresh and ALERT rule. A run that does not drain
+fails on the watchdog. The following table gives the tests.
 
-====================  ====  =================================================================================
-Test list             Runs  Result
-====================  ====  =================================================================================
-``tests_prd.list``    26    All pass
-``tests_quota.list``  6     All pass
-``tests_maint.list``  26    All pass
-``tests_core.list``   40    All pass
-``tests_iso.list``    5     All pass
-``tests_perf.list``   36    34 pass, ``write_stream`` seeds 1 and 2 fail as listed in ``dv/known_issues.txt``
-====================  ====  =================================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
 
-A copy of the model in which a hold is never turned into a demand episode was run on
-``prd_switch_demand`` seeds 1 to 8 and ``quota_switch_p2d`` seed 1. Every run failed on the compare
-of RFM against the model (seed 1 of ``prd_switch_demand`` on STALL and PRD_RFM as well), and
-``prd_switch_periodic`` seeds 1 to 6 still passed.
+   * - Test
+     - Scenario
+   * - ``mix_demand``
+     - Demand mode with random refresh settings (all-bank or same-bank, postponement and pull-in
+       limits 0 to 4), stop bound 2 to 34, 1, 2 or 4 RFMs per episode and settle time 2 to 16.
+       Two rounds of traffic, each with five applies of shadow changes, random counter clears and
+       a counter check in mid-run. Between the rounds the ports are drained, ENABLE is cleared and
+       the refresh and ABO settings are drawn again, because they are CFG registers.
+   * - ``mix_alert``
+     - As ``mix_demand`` with two to four hot domains and one round, with ALERT raised in the DRAM
+       model on a random rank at ten random times, about half of them up to 60 cycles after a
+       refresh. The DRAM model needs 1 to 4 RFMs to release ALERT, at receipt or at the end of
+       tRFM.
+   * - ``mix_modes``
+     - Eight applies at random boundaries, each switching between demand and periodic mode with a
+       probability of 0.7, redrawing quotas, phases and the rotation length (2 to 4) with a
+       probability of 0.4, and changing up to three domains. The period is 500 to 900 cycles, the
+       cap 6 to 10 at an ALERT threshold of 128, and the quotas of each phase sum to at most the
+       cap. A domain may be parked on a phase outside the rotation. ALERT is raised at random
+       times and, before half of the applies, 5 to 80 cycles ahead of the boundary. Falls whose
+       episode starts in periodic mode are waived in the DRAM model and the monitor. After a
+       periodic hold becomes a demand episode, the first RFMab must follow the boundary within 63
+       cycles unless an RFMab is inside its tRFM then. STATUS.PERIODIC_LIVE is read after every
+       apply. The run ends in demand mode.
+   * - ``mix_weight_zero``
+     - Six domains with backlogs in one shared region. Three times, one or two of them get weight
+       0 at a boundary while they hold credit and queued requests, and their weights come back at
+       a later boundary.
 
-8.4 Not modelled
-----------------
+Weights change to 0 only in ``mix_weight_zero``. The other tests draw weight 0 at setup and 1 to 8
+in later changes. In ``mix_modes`` the quota model (``dv/tb/tb_ref_quota_grid.sv``) judges every
+ACT in periodic mode, with phase 0 in period 0 of each rank as section 6.7 of the interface
+specification gives it. In the period that holds an apply it accepts an ACT that meets either the
+old or the new quota and phase, and any ACT when the apply switches to periodic mode.
 
-The maintenance tests that change the mode by their own register writes (``maint_apply_hammer``,
-``maint_periodic_alert``) still turn off the RFM and PRD_RFM comparison, and the other counters are
-still compared.
+The following table gives the results on this revision, from a build without coverage on a shared
+8-core machine, with the wall time of each run.
+
+===================  ======  ======  ===============================================================
+Test                 Seed    Result  Run
+===================  ======  ======  ===============================================================
+``mix_demand``       1       pass    26.0 s, 18 episodes, 398 error beats, 105 ACTs at budget
+``mix_demand``       2       pass    12.0 s, 5 episodes, 362 error beats, 25 ACTs at budget
+``mix_demand``       3       pass    27.8 s, 10 episodes, 573 error beats, 291 ACTs at budget
+``mix_alert``        1       pass    14.0 s, 12 episodes, 10 ALERTs raised
+``mix_alert``        2       pass    10.5 s, 14 episodes, 10 ALERTs raised
+``mix_alert``        3       pass    10.2 s, 12 episodes, 10 ALERTs raised
+``mix_modes``        1       pass    9.3 s, 5 mode switches, 3 periodic holds, 2 of them in force
+                                     at a switch to demand mode, 93 ACTs judged by the quota model
+``mix_modes``        2       pass    6.1 s, 6 mode switches, 4 periodic holds, 1 demand episode in
+                                     force at a switch to periodic mode, 149 ACTs judged
+``mix_modes``        3       pass    5.8 s, 4 mode switches, 4 periodic holds, 1 of them in force
+                                     at a switch to demand mode, 102 ACTs judged
+``mix_weight_zero``  1 to 3  fail    assertion ``a_credit_weight`` of ``hz_sched_elig`` at the
+                                     first apply boundary (cycles 1132, 1096 and 991)
+===================  ======  ======  ===============================================================
+
+In each of the three holds of ``mix_modes`` that became demand episodes an RFMab was inside its
+tRFM at the switch, so the 63-cycle check was exempt, and the first RFMab followed the switch after
+27, 13 and 9 cycles. These runs were made before ``mix_modes`` named the switch to the model of
+section 8.3, with the STALL comparison left out where a hold became a demand episode. The test now
+names the switch and compares STALL.
+

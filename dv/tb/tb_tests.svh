@@ -1892,6 +1892,7 @@ endtask
 `include "tb_tests_perf.svh"
 `include "tb_tests_maint.svh"
 `include "tb_tests_prd.svh"
+`include "tb_tests_mix.svh"
 
 // =============================================================================
 // Dispatch
@@ -1925,6 +1926,7 @@ task automatic run_test(string name);
       run_perf_test(name, handled);
       if (!handled) run_maint_test(name, handled);
       if (!handled) run_prd_test(name, handled);
+      if (!handled) run_mix_test(name, handled);
       if (!handled) test_error($sformatf("unknown test %s", name));
     end
   endcase
