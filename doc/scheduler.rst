@@ -287,7 +287,9 @@ Each set of counters reloads on its own, when no domain with live work has credi
 reload at every ``i_interval_start``. The reload test and the credit outputs are computed from
 registers. Stage 1 sees the credit left after the grant in its cycle and after a reload in its
 cycle. Stage 2 removes the credit that its previous grant used up, and a reload in the stage 2 cycle
-gives every domain of non-zero weight credit again.
+gives every domain of non-zero weight credit again. A domain whose weight is set to 0 loses the
+credit it holds in the first cycle in which the new weight is live, so a domain of weight 0 never
+has credit.
 
 For the column credit, live work is a live entry of the current direction (section 5). Bank timing
 and bank state do not count, so a backlogged domain whose reads wait for tRCD or for an ACT still

@@ -53,6 +53,7 @@ module hz_sched_credit
   // backlogged domain waiting for its rows still holds back the reload. The
   // grant that used up the last credit belongs to the old round, so a reload
   // loads the full value, and stage 1 sees the new round in the reload cycle.
+  // A weight set to 0 drops the domain's credit in the cycle it goes live.
   assign reload   = i_interval_start || !(|(dom_live_r & credit_left));
   assign o_reload = reload;
 
@@ -60,7 +61,7 @@ module hz_sched_credit
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       if (reload) begin
         credit_nxt[d] = i_dom_cfg[d].weight;
-      end else if (credit_left[d]) begin
+      end else if (credit_left[d] && (i_dom_cfg[d].weight != '0)) begin
         credit_nxt[d] = credit_r[d] - credit_t'(charge[d]);
       end else begin
         credit_nxt[d] = '0;
@@ -114,11 +115,12 @@ module hz_sched_credit
     a_credit_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                      prev_valid && !reload_prev && !charge_prev |->
-                                     credit_r[d] == credit_prev);
+                                     credit_r[d] == ((value_prev != '0) ? credit_prev : '0));
     a_credit_dec :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                      prev_valid && !reload_prev && charge_prev |->
-                                     credit_r[d] == ((credit_prev != '0) ? credit_prev - 1'b1 : '0));
+                                     credit_r[d] == (((credit_prev != '0) && (value_prev != '0)) ?
+                                                     credit_prev - 1'b1 : '0));
   end
 `endif
 
