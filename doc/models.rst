@@ -306,8 +306,12 @@ ACT in periodic mode, with phase 0 in period 0 of each rank as section 6.7 of th
 specification gives it. In the period that holds an apply it accepts an ACT that meets either the
 old or the new quota and phase, and any ACT when the apply switches to periodic mode.
 
-The following table gives the results on this revision, from a build without coverage on a shared
-8-core machine, with the wall time of each run.
+The following table gives the results from a build without coverage on a shared 8-core machine,
+with the wall time of each run. ``mix_weight_zero`` first stopped on the assertion
+``a_credit_weight`` of ``hz_sched_elig`` in the cycle in which a weight of 0 went live (cycles
+1132, 1096 and 991), because the domain kept its credit. A weight set to 0 now drops the credit
+(scheduler specification, section 6), and every test of the table was run again on that RTL and
+passed.
 
 ===================  ======  ======  ===============================================================
 Test                 Seed    Result  Run
@@ -324,8 +328,7 @@ Test                 Seed    Result  Run
                                      force at a switch to periodic mode, 149 ACTs judged
 ``mix_modes``        3       pass    5.8 s, 4 mode switches, 4 periodic holds, 1 of them in force
                                      at a switch to demand mode, 102 ACTs judged
-``mix_weight_zero``  1 to 3  fail    assertion ``a_credit_weight`` of ``hz_sched_elig`` at the
-                                     first apply boundary (cycles 1132, 1096 and 991)
+``mix_weight_zero``  1 to 3  pass    no assertion, every request completed
 ===================  ======  ======  ===============================================================
 
 In each of the three holds of ``mix_modes`` that became demand episodes an RFMab was inside its
