@@ -45,3 +45,10 @@ export HOLD_SLACK_MARGIN   = 5
 
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.55
+
+# Larger clock sink clusters shorten the clock tree, because hold repair of
+# the 649 input-to-register paths ran out of buffers with the default tree
+ifeq ($(HZ_UNIT),hz_sched)
+export CTS_CLUSTER_SIZE     = 60
+export CTS_CLUSTER_DIAMETER = 100
+endif
