@@ -99,22 +99,24 @@ counts, and 16 read and 8 write entries are the smallest depths that still hold 
 and write caps of a domain (16 and 8). Smaller values elaborate with width warnings and a wrong
 reset configuration, so they are not used.
 
-The small build was synthesized with ``HZ_REDUCED=1 bash syn/run_synth.sh`` and gave 119,204
-cells, of which 15,212 are flip-flops and 29 are register-file macros. The worst slack before
-placement was +716 ps at the slow corner. The following table gives the cells of each unit.
+The small build of an earlier revision, before the quota unit drove its phase bits from flops and
+before the write-cap turn and credit changes of the scheduler, was synthesized by the first step of
+``make pnr`` and gave 142,307 cells, of which 16,966 are flip-flops and 29 are register-file
+macros. Every unit met the clock before placement at the slow corner. The following table gives
+the worst register slack of each unit and the cells of each unit of an older small build.
 
-==================  ============  ============
-Unit                Small build   Full size
-==================  ============  ============
-``hz_axi_front``    37,005        67,048
-``hz_csr``          27,104        49,954
-``hz_req_queue``    17,179        92,264
-``hz_bank_timing``  16,229        100,297
-``hz_sched``        10,182        106,038
-``hz_dfi_if``       5,035         13,546
-``hz_refresh``      3,156         5,810
-``hz_prac``         3,102         17,854
-==================  ============  ============
+==================  ============  ============  ============
+Unit                Slack (ps)    Small build   Full size
+==================  ============  ============  ============
+``hz_axi_front``    +871.8        37,005        67,048
+``hz_csr``          +1,341.1      27,104        49,954
+``hz_req_queue``    +611.4        17,179        92,264
+``hz_bank_timing``  +1,607.3      16,229        100,297
+``hz_sched``        +1,403.6      10,182        106,038
+``hz_dfi_if``       +1,897.8      5,035         13,546
+``hz_refresh``      +1,069.8      3,156         5,810
+``hz_prac``         +1,782.6      3,102         17,854
+==================  ============  ============  ============
 
 The small build is still three times the 40,000 cells that one layout run can take here, because
 the 512-bit read response FIFO of ``hz_axi_front`` (10,799 cells), the per-domain 64-bit counters
@@ -147,29 +149,43 @@ has separate minimum and maximum delays (section 1).
 4.1 Layout results
 ------------------
 
-The layout runs of this revision were made unit by unit on the small build with two threads each,
-while other jobs shared the machine. The following table gives the checks of ``scripts/check_pnr.py``
-for the one unit that completed.
+The layout runs were made unit by unit on the small build with two threads each, while other jobs
+loaded the machine. ``hz_prac`` and ``hz_sched`` took close to two hours each. ``hz_refresh`` was laid out on an earlier
+revision, and ``hz_prac`` and ``hz_sched`` on the revision before the phase-bit, write-cap turn
+and credit changes, so these layouts do not hold the final RTL of those units. The following table
+gives the checks of ``scripts/check_pnr.py`` for the three units that completed. Every one of them
+passed.
 
-=================================  ================
-Check of ``hz_refresh``            Result
-=================================  ================
-Signal nets routed                 5,268 of 5,268
-Router DRC violations              0
-Setup slack, slow corner (WC)      +378.8 ps
-Hold slack, slow corner (WC)       +24.4 ps
-Setup slack, fast corner (BC)      +1,374.9 ps
-Hold slack, fast corner (BC)       +4.1 ps
-=================================  ================
+=================================  ================  ================  ================
+Check                              ``hz_refresh``    ``hz_prac``       ``hz_sched``
+=================================  ================  ================  ================
+Cells after synthesis              not recorded      11,897            12,339
+Signal nets routed                 5,268 of 5,268    14,577 of 14,577  15,796 of 15,796
+Router DRC violations              0                 0                 0
+Setup slack, slow corner (WC)      +378.8 ps         +1,067.0 ps       +625.7 ps
+Hold slack, slow corner (WC)       +24.4 ps          +55.8 ps          +64.0 ps
+Setup slack, fast corner (BC)      +1,374.9 ps       +1,354.7 ps       +1,497.7 ps
+Hold slack, fast corner (BC)       +4.1 ps           +1.0 ps           +3.6 ps
+=================================  ================  ================  ================
 
 An earlier run of ``hz_refresh`` with no hold margin ended with -0.4 ps of hold slack at the fast
 corner, and a margin of 20 ps ran out of the hold buffers that the repair may insert, so
-``syn/config.mk`` sets ``HOLD_SLACK_MARGIN`` to 5 ps. ``hz_prac`` reached the detailed router and
-was not finished when these figures were written. The other six units have not been laid out, so
-the layout checks have passed for ``hz_refresh`` only.
+``syn/config.mk`` sets ``HOLD_SLACK_MARGIN`` to 5 ps. The first run of ``hz_sched`` stopped in
+clock tree synthesis when hold repair reached the buffer limit at -25.2 ps. All 649 failing
+endpoints started at an input port, because the input delays of the unit are counted from the
+ideal clock while its flip-flops receive the clock 134 to 175 ps later at the slow corner. Larger
+clock sink clusters for ``hz_sched`` alone (``syn/config.mk``) shortened the tree enough for the
+repair to finish with 2,520 hold buffers.
 
-The small build of an earlier RTL, before the request queue, write front end, refresh debt and
-shared limit changes of this revision, was synthesized by ``make pnr`` and passed both netlist simulations of section 4: every control output
-was known in all 64 cycles after reset from X in Icarus, and ``single_rw`` passed in Verilator. The
-top-level testbench and its reference model follow the geometry of ``hz_pkg``, which the netlist
-test needs. The small build of the final RTL has not been simulated as a netlist.
+The other five units did not complete. ``hz_bank_timing`` passed clock tree synthesis and global
+routing (no overflow, no setup or hold violation after repair) and was stopped before detailed
+routing. ``hz_axi_front`` was stopped in the hold repair of clock tree synthesis, in which the worst
+hold slack at the write-data pins of the read data buffer macros had moved only from -407 ps to
+-354 ps after about 2,000 repair iterations. ``hz_req_queue``, ``hz_dfi_if`` and ``hz_csr`` were
+not laid out. ``hz_dfi_if`` registers 512 data input bits directly and is expected to meet the
+same hold buffer limit as ``hz_sched``, which has not been run.
+
+The small build of the revision given in section 3 passed both netlist simulations of section 4:
+every control output was known in all 64 cycles after reset from X in Icarus, and ``single_rw``
+passed in Verilator. The top-level testbench and its reference model follow the geometry of
+``hz_pkg``, which the netlist test needs. The netlists of the final RTL have not been simulated.

@@ -104,9 +104,9 @@ requirements.
 | A spy's ACT cycles while a victim activates the spy's bank 0, 1, 2 and 5 times per period | identical | identical | `prd_noninterference` |
 | Activations per (domain, bank) per interval, ACTs around the boundary included | never above the budget | exact | `budget_word`, `budget_boundary` |
 | Full-size synthesis of the final RTL, slow corner, before placement | 2857 ps | not met: worst slack -1,725 ps in `hz_axi_front` and -984 ps in `hz_req_queue`, both through one unbuffered net of fanout 387; the other six units +973 ps or more; 607,257 cells | `make synth` |
-| Small build (`HZ_REDUCED`) synthesis of an earlier RTL, slow corner, before placement | 2857 ps | worst slack +716 ps, 119,204 cells | `make pnr` (synthesis step) |
-| Small build layout of `hz_refresh`: nets routed, router DRC, setup and hold at WC and BC | all routed, none, no negative slack | 5,268 of 5,268, 0, +378.8 / +24.4 ps (WC), +1,374.9 / +4.1 ps (BC) | layout steps of `make pnr` with `PNR_UNITS=hz_refresh` |
-| Small build netlist of an earlier RTL leaving reset from X, control outputs known, and `single_rw` on it | every cycle, pass | known in all 64 cycles checked, pass | `make pnr` (`syn/gate_sim.sh`) |
+| Small build (`HZ_REDUCED`) synthesis of the revision before the last quota, scheduler and credit changes, slow corner, before placement | 2857 ps | worst slack +611 ps, 142,307 cells | `make pnr` (synthesis step), timed with `syn/timing.tcl` |
+| Small build layout of `hz_refresh`, `hz_prac` and `hz_sched` (earlier revisions): nets routed, router DRC, setup and hold at WC and BC | all routed, none, no negative slack | all routed, 0, WC setup +378.8 ps or more, hold +24.4 ps or more, BC hold +1.0 ps or more (doc/synthesis.rst, section 4.1) | layout steps of `make pnr` with `PNR_UNITS` set to the unit |
+| That small build netlist leaving reset from X, control outputs known, and `single_rw` on it | every cycle, pass | known in all 64 cycles checked, pass | `make pnr` (`syn/gate_sim.sh`) |
 
 `make test` of this revision, in a run of `.ci/run` on a clean clone, gave 499 passed, 0 failed
 and the 2 known failures listed below (the closing count of `scripts/summary.py`), and `make
@@ -143,8 +143,14 @@ test of the suite fails on.
   fail through one unbuffered net of fanout 387 that gates the quota and phase vectors in demand
   mode (doc/synthesis.rst, section 2). Registering those vectors or duplicating the mode flag is
   the planned fix.
-- `make pnr` has laid out only `hz_refresh` of the small build to completion on this revision,
-  and the netlist simulations were run on the small build of an earlier RTL.
+- `make pnr` has laid out three of the eight units of the small build to completion, `hz_refresh`,
+  `hz_prac` and `hz_sched`, each on an earlier revision. `hz_bank_timing` was stopped after global
+  routing, `hz_axi_front` in the hold repair of clock tree synthesis (worst hold -354 ps at the
+  write-data pins of its read data buffer macros), and `hz_req_queue`, `hz_dfi_if` and `hz_csr`
+  were not run. The unit input delays are counted from the ideal clock, so every input-to-register
+  path of a unit needs 100 to 190 ps of hold buffers that a whole-chip layout would not need, and
+  the repair can reach its buffer limit (doc/synthesis.rst, section 4.1). The netlists of the final
+  RTL have not been simulated.
 - The dependant of a throttled entry is the first later entry of another domain and is never
   replaced.
 - The per-rank ALERT check of the DRAM model takes the first refresh unit of a rank after the
