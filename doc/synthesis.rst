@@ -19,7 +19,7 @@ sign-off. No timing exception is set.
 2 Results
 =========
 
-Two ``make synth`` runs were made on this revision's RTL. The first, before the request queue
+Three ``make synth`` runs were made during this revision's work. The first, before the request queue
 changes below, gave 593,697 cells, of which 48,925 are flip-flops and 23 are register-file macros.
 Every unit met the clock except ``hz_req_queue``, whose worst register path was -3,294 ps. That
 path ran from the read occupancy counts through the read cap compare, the round-robin split pick
@@ -35,33 +35,38 @@ pair moves (doc/interface.rst). The read room of each domain is a register. A sy
 ``hz_req_queue`` alone, with 1,400 ps of input delay on the enqueue ports, went from -379 ps to
 +1,185 ps on register paths and from -4,527 ps to +285 ps from the enqueue inputs.
 
-The second run, on the final RTL, gave 607,257 cells, of which 49,371 are flip-flops and 23 are
-register-file macros. The following table gives the registers and the worst slack of each unit at
-the slow corner before placement.
+The second run, on the RTL of that time, gave 607,257 cells, of which 49,371 are flip-flops and
+23 are register-file macros. ``hz_axi_front`` failed by -1,725 ps and ``hz_req_queue`` by -984 ps,
+both through one AND gate of ``hz_prac_quota`` that gated the phase bits with the live
+periodic-mode flag and drove 386 loads in the queue and the front end with no buffer (2,315 ps).
+The unit now drives the phase and at-quota bits straight from flops (doc/maintenance.rst), and a
+third run, after that change and the write-cap turn debt of the scheduler, gave the results below:
+609,268 cells, of which 49,499 are flip-flops and 23 are register-file macros. The following table
+gives the registers and the worst slack of each unit at the slow corner before placement.
 
 ==================  =========  ==========
 Unit                Registers  Slack (ps)
 ==================  =========  ==========
-``hz_axi_front``    9,817      -1,725
-``hz_req_queue``    12,343     -984
-``hz_sched``        3,903      996
-``hz_refresh``      1,049      973
-``hz_bank_timing``  5,237      1,217
-``hz_csr``          7,659      1,257
-``hz_prac``         8,213      1,581
-``hz_dfi_if``       1,173      1,874
+``hz_axi_front``    9,816      +430.0
+``hz_req_queue``    12,343     -30.0
+``hz_sched``        4,000      -110.8
+``hz_refresh``      1,049      +1,056.3
+``hz_bank_timing``  5,237      +1,112.4
+``hz_csr``          7,659      +1,257.3
+``hz_prac``         8,245      +1,526.4
+``hz_dfi_if``       1,173      +1,874.3
 ==================  =========  ==========
 
-The design therefore does not meet timing yet. Both failing units have the same worst path. It
-starts at the live periodic-mode flag of ``hz_csr`` and passes one AND gate in ``hz_prac_quota``
-that gates the quota and phase vectors in demand mode and drives 387 loads with no buffer
-(2,323 ps). In ``hz_axi_front`` the path then runs through the long-burst admission of the write
-front end into the write-full flags, and in ``hz_req_queue`` through the new entry's throttle into
-the charged domain of the entries. The ``hz_axi_front`` path less the delay of that one net is
-about 2.2 ns, which is an estimate and not a timing run.
-The fix is to register the gated vectors or to duplicate the mode flag near its loads, which has
-not been done. The table below gives the cell count of each unit from an earlier revision, for
-comparison with the small build.
+Two paths still failed. In ``hz_sched`` the live domains of the read eligibility logic went into
+the weight sum of the write-cap turn debt in the same cycle (2,899 ps). In ``hz_req_queue`` the reset
+input, with its 600 ps input delay and 727 loads, gated the split requests of the read front end on
+the way into the entries' charged domain (2,829 ps). The scheduler now registers the live domains
+ahead of the weight sum, which delays the debt by one cycle, and the read front end gates its split
+requests with a registered run flag, which holds them for one cycle after reset. These two changes
+have not been synthesized, so the design is not shown to meet timing.
+
+The table below gives the cell count of each unit from an earlier revision, for comparison with the
+small build.
 
 ==================  =========  =========
 Unit                Cells      Registers

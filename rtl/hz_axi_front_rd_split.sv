@@ -79,6 +79,7 @@ module hz_axi_front_rd_split
 
   burst_t       [ NUM_DOMAINS-1:0] head_burst;
   logic         [ NUM_DOMAINS-1:0] head_ready;
+  logic                            run_r;
   logic         [ NUM_DOMAINS-1:0] split_req;
   logic         [ NUM_DOMAINS-1:0] split_grant;
   logic                            split_valid;
@@ -158,7 +159,17 @@ module hz_axi_front_rd_split
     end
   end
 
-  assign split_req = (i_rst_n && i_rd_enq_ready) ? (head_ready & i_rd_dom_room) : '0;
+  // A registered run flag keeps the reset input, which arrives late, off the
+  // enqueue path into the queue
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+    end else begin
+      run_r <= 1'b1;
+    end
+  end
+
+  assign split_req = (run_r && i_rd_enq_ready) ? (head_ready & i_rd_dom_room) : '0;
 
   hz_axi_front_rr #(
       .N(NUM_DOMAINS)

@@ -90,6 +90,7 @@ module hz_sched_dir
   logic [NUM_DOMAINS-1:0] turn_dom_nxt;
   logic [      SUM_W-1:0] live_weight;
   logic [      SUM_W-1:0] live_weight_r;
+  logic [NUM_DOMAINS-1:0] dom_live_r;
   logic [      SUM_W-1:0] turn_weight;
   logic [      SUM_W-1:0] repay_r;
   logic [      SUM_W-1:0] repay_nxt;
@@ -250,12 +251,14 @@ module hz_sched_dir
   // and every cycle outside one pays back the weight of the last turn's
   // domains. The cap trigger waits for the debt as well as for the gap, so a
   // domain of weight w waits W / w cycles for every cycle of its solo turns,
-  // where W is the live weight. Urgent writes wait only for the gap.
+  // where W is the live weight. Urgent writes wait only for the gap. The live
+  // set is registered ahead of the weight sum, because it comes out of the
+  // eligibility logic late in the cycle.
   always_comb begin
     live_weight = '0;
     turn_weight = '0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
-      if (i_rd_dom_live[d] || i_wr_dom_live[d]) begin
+      if (dom_live_r[d]) begin
         live_weight = live_weight + SUM_W'(i_dom_cfg[d].weight);
       end
       if (turn_dom_r[d]) begin
@@ -293,6 +296,7 @@ module hz_sched_dir
       turn_live_r   <= 1'b0;
       turn_dom_r    <= '0;
       live_weight_r <= '0;
+      dom_live_r    <= '0;
       repay_r       <= '0;
       debt_r        <= '0;
     end else begin
@@ -305,6 +309,7 @@ module hz_sched_dir
       turn_live_r   <= |(turn_set_r & i_wq_live);
       turn_dom_r    <= turn_dom_nxt;
       live_weight_r <= live_weight;
+      dom_live_r    <= i_rd_dom_live | i_wr_dom_live;
       repay_r       <= repay_nxt;
       debt_r        <= debt_nxt;
     end

@@ -103,7 +103,7 @@ requirements.
 | Periodic RFM cycles with and without an attacker, with quotas, and with an ALERT in periodic mode | identical | identical | `prd_determinism` seeds 1, 2, `prd_quiet_act` |
 | A spy's ACT cycles while a victim activates the spy's bank 0, 1, 2 and 5 times per period | identical | identical | `prd_noninterference` |
 | Activations per (domain, bank) per interval, ACTs around the boundary included | never above the budget | exact | `budget_word`, `budget_boundary` |
-| Full-size synthesis of the final RTL, slow corner, before placement | 2857 ps | not met: worst slack -1,725 ps in `hz_axi_front` and -984 ps in `hz_req_queue`, both through one unbuffered net of fanout 387; the other six units +973 ps or more; 607,257 cells | `make synth` |
+| Full-size synthesis of this revision less its last two timing changes, slow corner, before placement | 2857 ps | not met: worst slack -110.8 ps in `hz_sched` and -30.0 ps in `hz_req_queue`, the other six units +430 ps or more; 609,268 cells | `make synth` |
 | Small build (`HZ_REDUCED`) synthesis of the revision before the last quota, scheduler and credit changes, slow corner, before placement | 2857 ps | worst slack +611 ps, 142,307 cells | `make pnr` (synthesis step), timed with `syn/timing.tcl` |
 | Small build layout of `hz_refresh`, `hz_prac` and `hz_sched` (earlier revisions): nets routed, router DRC, setup and hold at WC and BC | all routed, none, no negative slack | all routed, 0, WC setup +378.8 ps or more, hold +24.4 ps or more, BC hold +1.0 ps or more (doc/synthesis.rst, section 4.1) | layout steps of `make pnr` with `PNR_UNITS` set to the unit |
 | That small build netlist leaving reset from X, control outputs known, and `single_rw` on it | every cycle, pass | known in all 64 cycles checked, pass | `make pnr` (`syn/gate_sim.sh`) |
@@ -139,10 +139,10 @@ test of the suite fails on.
   the bus in the cycle in which a read with a row hit becomes the head, and closes its row, which
   section 7.1 of the scheduler specification rules out. That is a scheduler fault and is not fixed.
   With five entries S4 is not decided, and its bound of 60 cycles is checked by simulation only.
-- The full-size design does not meet timing before placement: `hz_axi_front` and `hz_req_queue`
-  fail through one unbuffered net of fanout 387 that gates the quota and phase vectors in demand
-  mode (doc/synthesis.rst, section 2). Registering those vectors or duplicating the mode flag is
-  the planned fix.
+- The full-size design is not shown to meet timing. The last `make synth` run failed by -110.8 ps
+  in `hz_sched` (live domains into the weight sum of the write-cap turn debt) and by -30.0 ps in
+  `hz_req_queue` (the reset input through the read split gating). Both paths were restructured
+  after that run, and the restructured RTL has not been synthesized (doc/synthesis.rst, section 2).
 - `make pnr` has laid out three of the eight units of the small build to completion, `hz_refresh`,
   `hz_prac` and `hz_sched`, each on an earlier revision. `hz_bank_timing` was stopped after global
   routing, `hz_axi_front` in the hold repair of clock tree synthesis (worst hold -354 ps at the
