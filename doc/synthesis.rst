@@ -186,9 +186,15 @@ The other five units did not complete. ``hz_bank_timing`` passed clock tree synt
 routing (no overflow, no setup or hold violation after repair) and was stopped before detailed
 routing. ``hz_axi_front`` was stopped in the hold repair of clock tree synthesis, in which the worst
 hold slack at the write-data pins of the read data buffer macros had moved only from -407 ps to
--354 ps after about 2,000 repair iterations. ``hz_req_queue``, ``hz_dfi_if`` and ``hz_csr`` were
-not laid out. ``hz_dfi_if`` registers 512 data input bits directly and is expected to meet the
-same hold buffer limit as ``hz_sched``, which has not been run.
+-354 ps after about 2,000 repair iterations. ``hz_req_queue`` and ``hz_csr`` were not laid out.
+``hz_dfi_if`` has 3,651 pins, which do not fit the perimeter of the die that the default
+utilization of 40 percent gives (1,708 pin positions). A run at 8 percent utilization with the
+clock sink clusters of ``hz_sched``, both given on the command line, placed the design and then
+stopped in the hold repair of clock tree synthesis at the buffer limit: 786 endpoints, the worst
+moving from -216 ps to -151 ps with 1,790 hold buffers, all at registers fed straight from input
+ports. The unit constraints count the input delays from the ideal clock, so such a unit needs hold
+buffers that a whole-chip layout would not need. Modelling the clock insertion delay in the unit
+input delays is the fix that was not made.
 
 The small build of the revision given in section 3 passed both netlist simulations of section 4:
 every control output was known in all 64 cycles after reset from X in Icarus, and ``single_rw``

@@ -146,8 +146,9 @@ test of the suite fails on.
 - `make pnr` has laid out three of the eight units of the small build to completion, `hz_refresh`,
   `hz_prac` and `hz_sched`, each on an earlier revision. `hz_bank_timing` was stopped after global
   routing, `hz_axi_front` in the hold repair of clock tree synthesis (worst hold -354 ps at the
-  write-data pins of its read data buffer macros), and `hz_req_queue`, `hz_dfi_if` and `hz_csr`
-  were not run. The unit input delays are counted from the ideal clock, so every input-to-register
+  write-data pins of its read data buffer macros), `hz_dfi_if` stopped at the hold buffer limit
+  of clock tree synthesis (-151 ps after 1,790 buffers), and `hz_req_queue` and `hz_csr` were not
+  run. The unit input delays are counted from the ideal clock, so every input-to-register
   path of a unit needs 100 to 190 ps of hold buffers that a whole-chip layout would not need, and
   the repair can reach its buffer limit (doc/synthesis.rst, section 4.1). The netlists of the final
   RTL have not been simulated.
