@@ -91,14 +91,14 @@ requirements.
 | Data-bus utilization, random 64-byte reads from four domains | at least 0.70 | 0.870 and 0.867 | `util_random4` seeds 1, 2 |
 | Row hits across bank groups | one column command and one R beat per cycle | 1.00 | `throughput` |
 | Other domains' bandwidth under a single-row hammer by single reads, threshold 64, 350 ns RFM, budget 16, equal weights | at least 0.85 of their bandwidth with the attacker idle | 0.896 | `hammer_budget` seed 1 |
-| The same with a throttled burst attacker (multi-beat reads and writes) of weight 1 against 8 for each victim | at least 0.85 of their bandwidth with the attacker idle | 0.857 | `hammer_budget` seed 2 |
+| The same with a throttled burst attacker (multi-beat reads and writes) of weight 1 against 8 for each victim | at least 0.85 of their bandwidth with the attacker idle | 0.865 | `hammer_budget` seed 2 |
 | The same with the burst attacker at equal weights (reported only) | none | 0.791 | `hammer_budget` seed 3 |
 | The same without a budget (reported only) | none | 0.857 single reads, 0.801 bursts | `hammer_nobudget` seeds 1, 2 |
-| The attacker's requests spread over rows and banks instead (reported only) | none | 0.912 single reads, 0.923 bursts at weight 1 against 8, 0.834 bursts at equal weights | `hammer_spread` seeds 1 to 3 |
+| The attacker's requests spread over rows and banks instead (reported only) | none | 0.912 single reads, 0.930 bursts at weight 1 against 8, 0.834 bursts at equal weights | `hammer_spread` seeds 1 to 3 |
 | Share of two backlogged domains with weights 3:1 and a blocked write | 2.7 to 3.3 | 2.911 | `shares_3to1` |
 | Worst wait of a row-miss reader with threshold 256 beside row-hit streams | within its bound of 4417 unblocked cycles | 313 to 332 cycles | `starve_rowhit` seeds 1 to 6 |
-| Write bandwidth of a domain streaming writes at its write cap beside three random readers (reported only) | none | 0.027 and 0.028 of the bus, W stalled 73 and 76 cycles after its AW was taken | `write_stream` seeds 1, 2 |
-| Worst write wait of that domain | below its threshold of 1024, at most 512 in the test | 292 and 291 cycles | `write_stream` seeds 1, 2 |
+| Write bandwidth of a domain streaming writes at its write cap beside three random readers (reported only) | none | 0.026 and 0.027 of the bus, W stalled 71 and 73 cycles after its AW was taken | `write_stream` seeds 1, 2 |
+| Worst write wait of that domain | below its threshold of 1024, at most 512 in the test | 384 and 497 cycles | `write_stream` seeds 1, 2 |
 | First RFM after ALERT in demand mode, stop bound 34, per rank | at most 63 cycles | 62 | `maint_sb_bound` |
 | Periodic RFM cycles with and without an attacker, with quotas, and with an ALERT in periodic mode | identical | identical | `prd_determinism` seeds 1, 2, `prd_quiet_act` |
 | A spy's ACT cycles while a victim activates the spy's bank 0, 1, 2 and 5 times per period | identical | identical | `prd_noninterference` |
@@ -122,6 +122,9 @@ survived.
 `dv/known_issues.txt` lists no failing test. The items below are weaknesses or faults that no
 test of the suite fails on.
 
+- `write_stream` passes with little margin: the worst write wait of seed 2 is 497 cycles where the
+  test allows 512 (half the threshold of 1024). It was 291 cycles before the live domains of the
+  write-cap turn debt were registered for timing, which delays the debt by one cycle.
 - A long write burst (longer than its domain's write cap) that waits for its domain's rotation
   phase in periodic mode holds the AW channel for every domain, up to 2,525 cycles in
   `prd_long_burst`, because AXI write data must follow address order. Only an upstream regulator
