@@ -123,8 +123,9 @@ survived.
 test of the suite fails on.
 
 - `write_stream` passes with little margin: the worst write wait of seed 2 is 497 cycles where the
-  test allows 512 (half the threshold of 1024). It was 291 cycles before the live domains of the
-  write-cap turn debt were registered for timing, which delays the debt by one cycle.
+  test allows 512 (half the threshold of 1024). It was 291 cycles before the two timing changes of
+  this revision (the registered live domains of the write-cap turn debt, which delays the debt by
+  one cycle, and the registered run flag of the read split).
 - A long write burst (longer than its domain's write cap) that waits for its domain's rotation
   phase in periodic mode holds the AW channel for every domain, up to 2,525 cycles in
   `prd_long_burst`, because AXI write data must follow address order. Only an upstream regulator
