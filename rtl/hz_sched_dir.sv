@@ -181,8 +181,9 @@ module hz_sched_dir
   // A domain at its cap or an urgent write starts a solo turn, which costs the
   // other domains two turnarounds, so solo turns are spaced by TRIGGER_GAP
   // cycles, and cap turns also by their debt. A solo turn serves every write
-  // that the domains at their cap had queued when it started. Ending it when the domain falls below its cap
-  // would leave the rest of its writes for the next turn, one gap later.
+  // that the domains at their cap had queued when it started. Ending it when
+  // the domain falls below its cap would leave the rest of its writes for the
+  // next turn, one gap later.
   assign solo_trigger = (wr_urgent_r || (wr_cap_r && (debt_r == '0))) &&
                         (gap_r == '0);
   assign want_write = head_write_r ||
