@@ -108,14 +108,12 @@ requirements.
 | Small build layout of `hz_refresh`, `hz_prac` and `hz_sched` (earlier revisions): nets routed, router DRC, setup and hold at WC and BC | all routed, none, no negative slack | all routed, 0, WC setup +378.8 ps or more, hold +24.4 ps or more, BC hold +1.0 ps or more (doc/synthesis.rst, section 4.1) | layout steps of `make pnr` with `PNR_UNITS` set to the unit |
 | That small build netlist leaving reset from X, control outputs known, and `single_rw` on it | every cycle, pass | known in all 64 cycles checked, pass | `make pnr` (`syn/gate_sim.sh`) |
 
-`make test` of this revision, in a run of `.ci/run` on a clean clone, gave 499 passed, 0 failed
-and the 2 known failures listed below (the closing count of `scripts/summary.py`), and `make
-coverage` on that run gave 98.1 percent of lines and 99.1 percent of branches of `rtl/` with all 42
-cover points hit (doc/coverage.rst). In the `make mutants` of that run 25 of the 30 planted
-faults were killed, M27 survived and stays waived as equivalent (`dv/mutants/waivers.txt`), and
-four rows whose lines had moved did not apply. After their line numbers were corrected, the nine
-rows of the request queue and the AXI front end were run again: eight were killed and M27
-survived.
+`make test` of this revision's RTL, in a run of `.ci/run` on a clean clone (51.5 minutes on an
+8-core machine shared with layout jobs), gave 517 passed, 0 failed and no known failure (the
+closing count of `scripts/summary.py`), `make coverage` on that run gave 98.0 percent of lines and
+98.9 percent of branches of `rtl/` with all 42 cover points hit (doc/coverage.rst), `make formal`
+passed its 7 tasks, and `make mutants` killed 29 of the 30 planted faults, with M27 surviving and
+waived as equivalent (`dv/mutants/waivers.txt`). CI aims at 30 minutes and did not meet that here.
 
 ## Known issues
 
