@@ -14,7 +14,7 @@ export HZ_VERILOG_FILES="$(sed "s|^|$root/|" "$root/rtl/hz_ddr5_mc.f" | tr '\n' 
 
 cd "$work"
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-  WORK_HOME="$work" NUM_CORES="$(nproc)" synth 2>&1 | tail -20
+  WORK_HOME="$work" NUM_CORES="${NUM_CORES:-$(nproc)}" synth 2>&1 | tail -20
 
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
   WORK_HOME="$work" RUN_SCRIPT="$root/syn/timing.tcl" run \
