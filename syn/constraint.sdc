@@ -15,10 +15,15 @@ set_output_delay -max 600 -clock core_clk $out_ports
 set_output_delay -min 50  -clock core_clk $out_ports
 
 # In a unit layout every input comes from a flop on the same clock tree, but
-# the input delay counts from the ideal edge while the unit's flops see the
-# propagated clock. The minimum therefore adds 70 ps of launch insertion delay,
-# so that hold repair fixes only real paths. The smallest unit tree gave 144
-# to 166 ps at WC and 77 to 92 ps at BC after clock tree synthesis, so 70 ps
-# stays below the least insertion delay of the fast corner.
-set launch_insertion_min 70
-set_input_delay  -min [expr {50 + $launch_insertion_min}] -clock core_clk $in_ports
+# an input delay counts from the ideal edge while the unit's flops see the
+# propagated clock. The minimum is therefore counted from the clock pin of one
+# of the unit's own flip-flops, which gives the launch its insertion delay at
+# each corner, so that hold repair fixes only real paths. A fixed value cannot
+# do this, because the insertion delay after clock tree synthesis ran from
+# 77 ps (hz_refresh, BC) to 220 ps (hz_bank_timing, WC) and is larger again in
+# the deeper tree of hz_axi_front. The reference flop can lie up to the tree's
+# skew (38 ps at WC in hz_bank_timing) after the real driver, which the clock
+# uncertainty covers.
+set launch_pin [lindex [get_pins -of_objects \
+  [get_cells -filter "ref_name=~DFFH*" [all_registers -edge_triggered -cells]] -filter "name==CLK"] 0]
+set_input_delay -min 50 -clock core_clk -reference_pin $launch_pin $in_ports
