@@ -39,6 +39,7 @@ rtl/hz_refresh_alert_check.sv
 rtl/hz_refresh_seq.sv
 rtl/hz_refresh.sv
 rtl/hz_prac_abo.sv
+rtl/hz_prac_pair_flags.sv
 rtl/hz_prac_count.sv
 rtl/hz_prac_limit.sv
 rtl/hz_prac_budget.sv

@@ -4,7 +4,6 @@
 
 module hz_prac_budget
   import hz_pkg::*;
-  import hz_refresh_pkg::*;
 (
     input logic                i_clk,
     input logic                i_rst_n,
@@ -25,56 +24,41 @@ module hz_prac_budget
   localparam int PAIRS = NUM_DOMAINS * NUM_BANKS;
 
   // ===========================================================================
-  // Counts for the current interval
+  // Counts and at-budget vector for the current interval
   // ===========================================================================
-  logic                    upd_valid;
-  domain_t                 upd_domain;
-  bank_idx_t               upd_bank;
-  logic      [COUNT_W-1:0] upd_count;
+  logic      [   BUDGET_W-1:0] upd_budget;
+  domain_t                     upd_domain;
+  bank_idx_t                   unused_upd_bank;
+  logic      [      PAIRS-1:0] at_budget_nxt;
+  logic      [NUM_DOMAINS-1:0] dom_at_budget_r;
+
+  assign upd_budget = i_budget[upd_domain];
 
   // Counts are compared one cycle after their write, so a write in the
   // boundary cycle meets the budget applied there. An update seen in the
   // boundary cycle was written in the old interval and is dropped.
-  hz_prac_count u_count (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_act_valid (i_act_valid),
-      .i_act_domain(i_act_domain),
-      .i_act_bank  (i_act_bank),
-      .i_clear_all (i_interval_start),
-      .i_clear_rank('0),
-      .o_upd_valid (upd_valid),
-      .o_upd_domain(upd_domain),
-      .o_upd_bank  (upd_bank),
-      .o_upd_count (upd_count)
-  );
-
-  // ===========================================================================
-  // At-budget vector and throttle
-  // ===========================================================================
-  logic [      PAIRS-1:0] at_budget_nxt;
-  logic [NUM_DOMAINS-1:0] dom_at_budget_r;
-  logic [   BUDGET_W-1:0] upd_budget;
-
-  assign upd_budget = i_budget[upd_domain];
-
   hz_prac_limit u_limit (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_upd_valid (upd_valid),
-      .i_upd_domain(upd_domain),
-      .i_upd_bank  (upd_bank),
-      .i_upd_count (upd_count),
-      .i_limit     (upd_budget),
-      .i_limit_on  (upd_budget != '0),
-      .i_clear_rank({NUM_RANKS{i_interval_start}}),
-      .o_at        (o_at_budget),
-      .o_at_nxt    (at_budget_nxt),
-      .o_set_valid (o_throttle_set_valid),
-      .o_set_domain(o_throttle_set_domain),
-      .o_set_bank  (o_throttle_set_bank)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_act_valid  (i_act_valid),
+      .i_act_domain (i_act_domain),
+      .i_act_bank   (i_act_bank),
+      .i_count_clear({NUM_RANKS{i_interval_start}}),
+      .i_flag_clear ({NUM_RANKS{i_interval_start}}),
+      .o_upd_domain (upd_domain),
+      .o_upd_bank   (unused_upd_bank),
+      .i_limit      (upd_budget),
+      .i_limit_on   (upd_budget != '0),
+      .o_at         (o_at_budget),
+      .o_at_nxt     (at_budget_nxt),
+      .o_set_valid  (o_throttle_set_valid),
+      .o_set_domain (o_throttle_set_domain),
+      .o_set_bank   (o_throttle_set_bank)
   );
 
+  // ===========================================================================
+  // Domain status
+  // ===========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dom_at_budget_r <= '0;

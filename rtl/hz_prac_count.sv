@@ -14,8 +14,7 @@ module hz_prac_count
     input domain_t   i_act_domain,
     input bank_idx_t i_act_bank,
 
-    // Restart every pair, or every pair of one rank
-    input logic                 i_clear_all,
+    // Restart every pair of a rank
     input logic [NUM_RANKS-1:0] i_clear_rank,
 
     // Count after the update, one cycle after it is written (three cycles
@@ -92,8 +91,8 @@ module hz_prac_count
   // ===========================================================================
   // Stage 2: add one and write back
   // ===========================================================================
-  logic [        PAIRS-1:0] pair_valid_r;
-  logic [        PAIRS-1:0] pair_valid_nxt;
+  logic [        PAIRS-1:0] pair_valid;
+  logic [        PAIRS-1:0] unused_pair_valid_nxt;
   logic [      COUNT_W-1:0] old_count;
   logic [      COUNT_W-1:0] new_count;
   logic [$clog2(PAIRS)-1:0] s2_pair;
@@ -102,8 +101,8 @@ module hz_prac_count
 
   assign s2_pair = {s2_domain_r, s2_bank_r};
   assign s2_lane = s2_domain_r[COUNT_LANE_W-1:0];
-  assign s2_restart = i_clear_all || i_clear_rank[s2_bank_r[BANK_W-1]];
-  assign old_count  = (pair_valid_r[s2_pair] && !s2_restart) ?
+  assign s2_restart = i_clear_rank[s2_bank_r[BANK_W-1]];
+  assign old_count  = (pair_valid[s2_pair] && !s2_restart) ?
                       rd_data[int'(s2_lane)*COUNT_W+:COUNT_W] : '0;
   assign new_count = (old_count == '1) ? old_count : old_count + 1'b1;
 
@@ -113,24 +112,16 @@ module hz_prac_count
   end
 
   // Restart first, then the write of this cycle, which opens the new period
-  always_comb begin
-    pair_valid_nxt = pair_valid_r;
-    if (i_clear_all) begin
-      pair_valid_nxt = '0;
-    end
-    pair_valid_nxt &= ~rank_pairs(i_clear_rank);
-    if (s2_valid_r) begin
-      pair_valid_nxt[s2_pair] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pair_valid_r <= '0;
-    end else begin
-      pair_valid_r <= pair_valid_nxt;
-    end
-  end
+  hz_prac_pair_flags u_valid (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear_rank(i_clear_rank),
+      .i_set_valid (s2_valid_r),
+      .i_set_domain(s2_domain_r),
+      .i_set_bank  (s2_bank_r),
+      .o_flags     (pair_valid),
+      .o_flags_nxt (unused_pair_valid_nxt)
+  );
 
   // ===========================================================================
   // Stage 3: count register for the caller's compare

@@ -1,5 +1,5 @@
 // =============================================================================
-// hz_prac_limit.sv : per-pair limit flags and set pulse
+// hz_prac_limit.sv : per-pair counts, limit flags and set pulse
 // =============================================================================
 
 module hz_prac_limit
@@ -9,16 +9,21 @@ module hz_prac_limit
     input logic i_clk,
     input logic i_rst_n,
 
-    // Count update of one pair, with the limit that applies to it
-    input logic                    i_upd_valid,
-    input domain_t                 i_upd_domain,
-    input bank_idx_t               i_upd_bank,
-    input logic      [COUNT_W-1:0] i_upd_count,
-    input logic      [COUNT_W-1:0] i_limit,
-    input logic                    i_limit_on,
+    // Activation on the issued bus
+    input logic      i_act_valid,
+    input domain_t   i_act_domain,
+    input bank_idx_t i_act_bank,
 
-    // Clear every pair of a rank; a clear wins over a set of that rank
-    input logic [NUM_RANKS-1:0] i_clear_rank,
+    // Restart the counts of a rank and clear its flags. A clear wins over a
+    // set of that rank.
+    input logic [NUM_RANKS-1:0] i_count_clear,
+    input logic [NUM_RANKS-1:0] i_flag_clear,
+
+    // Pair compared in this cycle, with the limit that applies to it
+    output domain_t                 o_upd_domain,
+    output bank_idx_t               o_upd_bank,
+    input  logic      [COUNT_W-1:0] i_limit,
+    input  logic                    i_limit_on,
 
     output logic      [NUM_DOMAINS*NUM_BANKS-1:0] o_at,
     output logic      [NUM_DOMAINS*NUM_BANKS-1:0] o_at_nxt,
@@ -27,51 +32,70 @@ module hz_prac_limit
     output bank_idx_t                             o_set_bank
 );
 
-  localparam int PAIRS = NUM_DOMAINS * NUM_BANKS;
+  // ===========================================================================
+  // Pair counts
+  // ===========================================================================
+  logic                    upd_valid;
+  domain_t                 upd_domain;
+  bank_idx_t               upd_bank;
+  logic      [COUNT_W-1:0] upd_count;
+
+  hz_prac_count u_count (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_act_valid (i_act_valid),
+      .i_act_domain(i_act_domain),
+      .i_act_bank  (i_act_bank),
+      .i_clear_rank(i_count_clear),
+      .o_upd_valid (upd_valid),
+      .o_upd_domain(upd_domain),
+      .o_upd_bank  (upd_bank),
+      .o_upd_count (upd_count)
+  );
+
+  assign o_upd_domain = upd_domain;
+  assign o_upd_bank   = upd_bank;
 
   // ===========================================================================
   // At-limit vector
   // ===========================================================================
-  logic      [        PAIRS-1:0] at_r;
-  logic      [        PAIRS-1:0] at_nxt;
-  logic      [$clog2(PAIRS)-1:0] upd_pair;
-  logic      [       RANK_W-1:0] upd_rank;
-  logic                          reach;
-  logic                          set_valid_r;
-  domain_t                       set_domain_r;
-  bank_idx_t                     set_bank_r;
+  logic [NUM_DOMAINS*NUM_BANKS-1:0] at;
+  logic                             reach;
 
-  assign upd_pair = {i_upd_domain, i_upd_bank};
-  assign upd_rank = i_upd_bank[BANK_W-1];
-  assign reach    = i_upd_valid && i_limit_on && !i_clear_rank[upd_rank] &&
-                    (i_upd_count >= i_limit) && !at_r[upd_pair];
+  assign reach = upd_valid && i_limit_on && !i_flag_clear[upd_bank[BANK_W-1]] &&
+                 (upd_count >= i_limit) && !at[{upd_domain, upd_bank}];
 
-  always_comb begin
-    at_nxt = at_r & ~rank_pairs(i_clear_rank);
-    if (reach) begin
-      at_nxt[upd_pair] = 1'b1;
-    end
-  end
+  hz_prac_pair_flags u_at (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear_rank(i_flag_clear),
+      .i_set_valid (reach),
+      .i_set_domain(upd_domain),
+      .i_set_bank  (upd_bank),
+      .o_flags     (at),
+      .o_flags_nxt (o_at_nxt)
+  );
 
   // ===========================================================================
   // Set pulse
   // ===========================================================================
+  logic      set_valid_r;
+  domain_t   set_domain_r;
+  bank_idx_t set_bank_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      at_r         <= '0;
       set_valid_r  <= 1'b0;
       set_domain_r <= '0;
       set_bank_r   <= '0;
     end else begin
-      at_r         <= at_nxt;
       set_valid_r  <= reach;
-      set_domain_r <= i_upd_domain;
-      set_bank_r   <= i_upd_bank;
+      set_domain_r <= upd_domain;
+      set_bank_r   <= upd_bank;
     end
   end
 
-  assign o_at         = at_r;
-  assign o_at_nxt     = at_nxt;
+  assign o_at         = at;
   assign o_set_valid  = set_valid_r;
   assign o_set_domain = set_domain_r;
   assign o_set_bank   = set_bank_r;
@@ -81,11 +105,11 @@ module hz_prac_limit
   // ===========================================================================
 `ifndef SYNTHESIS
   a_set_marks_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) set_valid_r |-> at_r[{
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) set_valid_r |-> at[{
     set_domain_r, set_bank_r
   }]);
   a_set_after_update :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) set_valid_r |-> $past(i_upd_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) set_valid_r |-> $past(upd_valid));
 `endif
 
 endmodule

@@ -4,7 +4,6 @@
 
 module hz_prac_quota
   import hz_pkg::*;
-  import hz_refresh_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -42,30 +41,6 @@ module hz_prac_quota
   logic [NUM_RANKS-1:0] restart;
 
   assign restart = i_period_start | {NUM_RANKS{!i_enable}};
-
-  // ===========================================================================
-  // Counts for the current period of each rank
-  // ===========================================================================
-  logic                    upd_valid;
-  domain_t                 upd_domain;
-  bank_idx_t               upd_bank;
-  logic      [COUNT_W-1:0] upd_count;
-
-  // Counts are compared one cycle after their write, against the quota the
-  // rank took at the start of the period of that write
-  hz_prac_count u_count (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_act_valid (i_act_valid),
-      .i_act_domain(i_act_domain),
-      .i_act_bank  (i_act_bank),
-      .i_clear_all (1'b0),
-      .i_clear_rank(restart),
-      .o_upd_valid (upd_valid),
-      .o_upd_domain(upd_domain),
-      .o_upd_bank  (upd_bank),
-      .o_upd_count (upd_count)
-  );
 
   // ===========================================================================
   // Per-rank period state
@@ -146,11 +121,13 @@ module hz_prac_quota
   end
 
   // ===========================================================================
-  // At-quota vector
+  // Counts and at-quota vector for the current period of each rank
   // ===========================================================================
   logic      [    PAIRS-1:0] at_quota_r;
   logic      [    PAIRS-1:0] unused_at_nxt;
   logic      [NUM_RANKS-1:0] quota_reset;
+  domain_t                   upd_domain;
+  bank_idx_t                 upd_bank;
   logic      [   RANK_W-1:0] upd_rank;
   logic                      set_valid_r;
   domain_t                   set_domain_r;
@@ -159,21 +136,25 @@ module hz_prac_quota
   assign upd_rank    = upd_bank[BANK_W-1];
   assign quota_reset = restart | {NUM_RANKS{!i_periodic}};
 
+  // Counts are compared one cycle after their write, against the quota the
+  // rank took at the start of the period of that write
   hz_prac_limit u_limit (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_upd_valid (upd_valid),
-      .i_upd_domain(upd_domain),
-      .i_upd_bank  (upd_bank),
-      .i_upd_count (upd_count),
-      .i_limit     (quota_r[upd_rank][upd_domain]),
-      .i_limit_on  (on[upd_rank]),
-      .i_clear_rank(quota_reset),
-      .o_at        (at_quota_r),
-      .o_at_nxt    (unused_at_nxt),
-      .o_set_valid (set_valid_r),
-      .o_set_domain(set_domain_r),
-      .o_set_bank  (set_bank_r)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_act_valid  (i_act_valid),
+      .i_act_domain (i_act_domain),
+      .i_act_bank   (i_act_bank),
+      .i_count_clear(restart),
+      .i_flag_clear (quota_reset),
+      .o_upd_domain (upd_domain),
+      .o_upd_bank   (upd_bank),
+      .i_limit      (quota_r[upd_rank][upd_domain]),
+      .i_limit_on   (on[upd_rank]),
+      .o_at         (at_quota_r),
+      .o_at_nxt     (unused_at_nxt),
+      .o_set_valid  (set_valid_r),
+      .o_set_domain (set_domain_r),
+      .o_set_bank   (set_bank_r)
   );
 
   // ===========================================================================
