@@ -46,76 +46,54 @@ module hz_csr
 
   import hz_csr_pkg::*;
 
-  localparam int NUM_FLAGS = 4;
-  localparam int FLAG_ALERT = 0;
-  localparam int FLAG_LATE = 1;
-  localparam int FLAG_UNEXP = 2;
-  localparam int FLAG_QUOTA = 3;
-  localparam int STATUS_EPISODE_BIT = 8;
-  localparam int STATUS_WRMODE_BIT = 9;
-  localparam int STATUS_PERIODIC_BIT = 10;
-  localparam int STATUS_PENDING_BIT = 11;
   localparam int NUM_DOM_REGS = 5;
   localparam int NUM_TIM_W_FIELDS = 26;
-  localparam int GLOBAL_FIELD_W = 24;
   localparam int DOM_FIELD_W = 19;
-  localparam int ROT_MAX = 8;
-  localparam logic [1:0] RFM_COUNT_RSVD = 2'd3;
 
   // ===========================================================================
   // Address decode
   // ===========================================================================
-  logic    [APB_ADDR_W-1:0] addr;
-  logic    [APB_ADDR_W-3:0] timing_offset;
-  logic                     hit_ctrl;
-  logic                     hit_apply;
-  logic                     hit_mode;
-  logic                     hit_status;
-  logic                     hit_sched;
-  logic                     hit_rdidle;
-  logic                     hit_abo;
-  logic                     hit_ref;
-  logic                     hit_prd_period;
-  logic                     hit_prd_cfg;
-  logic                     hit_prd_rot;
-  logic                     hit_id;
-  logic                     hit_timing;
-  logic    [           4:0] timing_index;
-  logic                     hit_dom;
-  domain_t                  dom_index;
-  logic    [           2:0] dom_reg;
-  logic    [           2:0] dom_sel;
-  logic                     hit_cnt;
-  logic                     cnt_high;
-  cnt_id_t                  cnt_id;
-  logic                     hit_cfg;
-  logic                     hit_any;
+  logic        [APB_ADDR_W-1:0] addr;
+  logic        [APB_ADDR_W-3:0] timing_offset;
+  global_hit_t                  global_hit;
+  logic                         hit_id;
+  logic                         hit_timing;
+  logic        [           4:0] timing_index;
+  logic                         hit_dom;
+  domain_t                      dom_index;
+  logic        [           2:0] dom_reg;
+  logic        [           2:0] dom_sel;
+  logic                         hit_cnt;
+  logic                         cnt_high;
+  cnt_id_t                      cnt_id;
+  logic                         hit_cfg;
+  logic                         hit_any;
 
   // The two low address bits are ignored
-  assign addr           = {i_apb_paddr[APB_ADDR_W-1:2], 2'b00};
-  assign timing_offset  = addr[APB_ADDR_W-1:2] - REG_TIMING_BASE[APB_ADDR_W-1:2];
+  assign addr = {i_apb_paddr[APB_ADDR_W-1:2], 2'b00};
+  assign timing_offset = addr[APB_ADDR_W-1:2] - REG_TIMING_BASE[APB_ADDR_W-1:2];
 
-  assign hit_ctrl       = (addr == REG_CTRL);
-  assign hit_apply      = (addr == REG_APPLY);
-  assign hit_mode       = (addr == REG_MODE);
-  assign hit_status     = (addr == REG_STATUS);
-  assign hit_sched      = (addr == REG_SCHED);
-  assign hit_rdidle     = (addr == REG_RDIDLE);
-  assign hit_abo        = (addr == REG_ABO);
-  assign hit_ref        = (addr == REG_REF);
-  assign hit_prd_period = (addr == REG_PRD_PERIOD);
-  assign hit_prd_cfg    = (addr == REG_PRD_CFG);
-  assign hit_prd_rot    = (addr == REG_PRD_ROT);
-  assign hit_id         = (addr == REG_ID);
+  assign global_hit.ctrl = (addr == REG_CTRL);
+  assign global_hit.apply = (addr == REG_APPLY);
+  assign global_hit.mode = (addr == REG_MODE);
+  assign global_hit.status = (addr == REG_STATUS);
+  assign global_hit.sched = (addr == REG_SCHED);
+  assign global_hit.rdidle = (addr == REG_RDIDLE);
+  assign global_hit.abo = (addr == REG_ABO);
+  assign global_hit.refresh = (addr == REG_REF);
+  assign global_hit.prd_period = (addr == REG_PRD_PERIOD);
+  assign global_hit.prd_cfg = (addr == REG_PRD_CFG);
+  assign global_hit.prd_rot = (addr == REG_PRD_ROT);
+  assign hit_id = (addr == REG_ID);
 
-  assign hit_timing     = (addr >= REG_TIMING_BASE) && (int'(timing_offset) < NUM_TIMING_REGS);
-  assign timing_index   = timing_offset[4:0];
+  assign hit_timing = (addr >= REG_TIMING_BASE) && (int'(timing_offset) < NUM_TIMING_REGS);
+  assign timing_index = timing_offset[4:0];
 
   // Per-domain shadow blocks, 0x200 to 0x3FF
-  assign dom_index      = addr[8:5];
-  assign dom_reg        = addr[4:2];
-  assign hit_dom        = (addr[11:9] == REG_DOM_BASE[11:9]) && (int'(dom_reg) < NUM_DOM_REGS);
-  assign dom_sel        = hit_dom ? dom_reg : '0;
+  assign dom_index = addr[8:5];
+  assign dom_reg = addr[4:2];
+  assign hit_dom = (addr[11:9] == REG_DOM_BASE[11:9]) && (int'(dom_reg) < NUM_DOM_REGS);
+  assign dom_sel = hit_dom ? dom_reg : '0;
 
   // Counters, per domain at 0x400 to 0x7FF and global from 0x800
   always_comb begin
@@ -133,10 +111,10 @@ module hz_csr
     end
   end
 
-  assign hit_cfg = hit_sched || hit_rdidle || hit_abo || hit_ref || hit_prd_period ||
-                   hit_prd_cfg || hit_timing;
-  assign hit_any = hit_ctrl || hit_apply || hit_mode || hit_status || hit_id || hit_cfg ||
-                   hit_prd_rot || hit_dom || hit_cnt;
+  assign hit_cfg = global_hit.sched || global_hit.rdidle || global_hit.abo ||
+                   global_hit.refresh || global_hit.prd_period || global_hit.prd_cfg || hit_timing;
+  assign hit_any = global_hit.ctrl || global_hit.apply || global_hit.mode || global_hit.status ||
+                   global_hit.prd_rot || hit_id || hit_cfg || hit_dom || hit_cnt;
 
   // ===========================================================================
   // APB transfer
@@ -152,7 +130,7 @@ module hz_csr
   logic [CNT_HALF_W-1:0] fetch_high_r;
   logic [APB_DATA_W-1:0] fetch_data_nxt;
   logic                  fetch_err_nxt;
-  logic                  ctrl_enable_r;
+  logic                  ctrl_enable;
   logic                  access_done;
   logic                  wr_done;
   logic                  rd_done;
@@ -165,259 +143,33 @@ module hz_csr
   assign wr_done       = access_done && i_apb_pwrite && !fetch_err_r;
   assign rd_done       = access_done && !i_apb_pwrite;
 
-  assign fetch_err_nxt = !hit_any || (i_apb_pwrite && hit_cfg && ctrl_enable_r);
-
-  // ===========================================================================
-  // Byte lane merge
-  // ===========================================================================
-  function automatic logic [APB_DATA_W-1:0] merge_lanes(
-      logic [APB_DATA_W-1:0] old_word, logic [APB_DATA_W-1:0] new_word, logic [3:0] strobe);
-    logic [APB_DATA_W-1:0] merged;
-    for (int b = 0; b < 4; b++) begin
-      merged[8*b+:8] = strobe[b] ? new_word[8*b+:8] : old_word[8*b+:8];
-    end
-    return merged;
-  endfunction
+  assign fetch_err_nxt = !hit_any || (i_apb_pwrite && hit_cfg && ctrl_enable);
 
   // ===========================================================================
   // Global registers
   // ===========================================================================
-  logic                      ctrl_ref_en_r;
-  logic                      mode_shadow_r;
-  logic                      mode_live_r;
-  logic                      apply_pending_r;
-  logic [     NUM_FLAGS-1:0] flags_r;
-  logic [      WQ_CNT_W-1:0] wq_high_r;
-  logic [      WQ_CNT_W-1:0] wq_low_r;
-  logic [      WQ_CNT_W-1:0] wr_full_margin_r;
-  logic [         CYC_W-1:0] rd_idle_r;
-  logic [               5:0] stop_bound_r;
-  logic [               1:0] rfm_count_r;
-  logic [               7:0] abo_settle_r;
-  logic                      ref_same_bank_r;
-  logic [               2:0] ref_postpone_r;
-  logic [               2:0] ref_pullin_r;
-  logic [         CYC_W-1:0] prd_period_r;
-  logic [               7:0] prd_quiet_r;
-  logic [               7:0] prd_act_cap_r;
-  logic [     PRD_ROT_W-1:0] rot_shadow_r;
-  logic [     PRD_ROT_W-1:0] rot_live_r;
+  logic                  apply_now;
+  logic [APB_DATA_W-1:0] global_rd_data;
 
-  logic                      ctrl_enable_nxt;
-  logic                      ctrl_ref_en_nxt;
-  logic                      mode_shadow_nxt;
-  logic                      mode_live_nxt;
-  logic                      apply_pending_nxt;
-  logic [     NUM_FLAGS-1:0] flags_nxt;
-  logic [      WQ_CNT_W-1:0] wq_high_nxt;
-  logic [      WQ_CNT_W-1:0] wq_low_nxt;
-  logic [      WQ_CNT_W-1:0] wr_full_margin_nxt;
-  logic [         CYC_W-1:0] rd_idle_nxt;
-  logic [               5:0] stop_bound_nxt;
-  logic [               1:0] rfm_count_nxt;
-  logic [               7:0] abo_settle_nxt;
-  logic                      ref_same_bank_nxt;
-  logic [               2:0] ref_postpone_nxt;
-  logic [               2:0] ref_pullin_nxt;
-  logic [         CYC_W-1:0] prd_period_nxt;
-  logic [               7:0] prd_quiet_nxt;
-  logic [               7:0] prd_act_cap_nxt;
-  logic [     PRD_ROT_W-1:0] rot_shadow_nxt;
-  logic [     PRD_ROT_W-1:0] rot_live_nxt;
-
-  logic [    APB_DATA_W-1:0] ctrl_word;
-  logic [    APB_DATA_W-1:0] apply_word;
-  logic [    APB_DATA_W-1:0] mode_word;
-  logic [    APB_DATA_W-1:0] status_word;
-  logic [    APB_DATA_W-1:0] sched_word;
-  logic [    APB_DATA_W-1:0] rdidle_word;
-  logic [    APB_DATA_W-1:0] abo_word;
-  logic [    APB_DATA_W-1:0] ref_word;
-  logic [    APB_DATA_W-1:0] prd_period_word;
-  logic [    APB_DATA_W-1:0] prd_cfg_word;
-  logic [    APB_DATA_W-1:0] prd_rot_word;
-  logic [GLOBAL_FIELD_W-1:0] merged_word;
-  logic [     NUM_FLAGS-1:0] flag_events;
-  logic [     NUM_FLAGS-1:0] flag_clear;
-  logic                      apply_request;
-  logic                      apply_now;
-
-  assign ctrl_word  = {30'b0, ctrl_ref_en_r, ctrl_enable_r};
-  assign apply_word = {31'b0, apply_pending_r};
-  assign mode_word  = {31'b0, mode_shadow_r};
-  always_comb begin
-    status_word                      = '0;
-    status_word[NUM_FLAGS-1:0]       = flags_r;
-    status_word[STATUS_EPISODE_BIT]  = i_episode_active;
-    status_word[STATUS_WRMODE_BIT]   = i_write_mode;
-    status_word[STATUS_PERIODIC_BIT] = mode_live_r;
-    status_word[STATUS_PENDING_BIT]  = apply_pending_r;
-  end
-  assign sched_word = {10'b0, wr_full_margin_r, 2'b0, wq_low_r, 2'b0, wq_high_r};
-  assign rdidle_word = {16'b0, rd_idle_r};
-  assign abo_word = {8'b0, abo_settle_r, 6'b0, rfm_count_r, 2'b0, stop_bound_r};
-  assign ref_word = {21'b0, ref_pullin_r, 1'b0, ref_postpone_r, 3'b0, ref_same_bank_r};
-  assign prd_period_word = {16'b0, prd_period_r};
-  assign prd_cfg_word = {16'b0, prd_act_cap_r, prd_quiet_r};
-  assign prd_rot_word = {{(APB_DATA_W - PRD_ROT_W) {1'b0}}, rot_shadow_r};
-
-  assign flag_events[FLAG_ALERT] = i_evt_alert_periodic;
-  assign flag_events[FLAG_LATE] = i_prd_late;
-  assign flag_events[FLAG_UNEXP] = i_rd_unexpected;
-  assign flag_events[FLAG_QUOTA] = i_quota_over;
-
-  assign flag_clear    = {NUM_FLAGS{wr_done && hit_status && i_apb_pstrb[0]}} &
-                         i_apb_pwdata[NUM_FLAGS-1:0];
-  assign apply_request = wr_done && hit_apply && i_apb_pstrb[0] && i_apb_pwdata[0];
-
-  // Shadow copy at the next interval boundary, or at once while disabled
-  assign apply_now = apply_pending_r && (!ctrl_enable_r || i_interval_start);
-
-  always_comb begin
-    merged_word = '0;
-    if (hit_ctrl) begin
-      merged_word = GLOBAL_FIELD_W'(merge_lanes(ctrl_word, i_apb_pwdata, i_apb_pstrb));
-    end else if (hit_mode) begin
-      merged_word = GLOBAL_FIELD_W'(merge_lanes(mode_word, i_apb_pwdata, i_apb_pstrb));
-    end else if (hit_sched) begin
-      merged_word = GLOBAL_FIELD_W'(merge_lanes(sched_word, i_apb_pwdata, i_apb_pstrb));
-    end else if (hit_rdidle) begin
-      merged_word = GLOBAL_FIELD_W'(merge_lanes(rdidle_word, i_apb_pwdata, i_apb_pstrb));
-    end else if (hit_abo) begin
-      merged_word = GLOBAL_FIELD_W'(merge_lanes(abo_word, i_apb_pwdata, i_apb_pstrb));
-    end else if (hit_ref) begin
-      merged_word = GLOBAL_FIELD_W'(merge_lanes(ref_word, i_apb_pwdata, i_apb_pstrb));
-    end else if (hit_prd_period) begin
-      merged_word = GLOBAL_FIELD_W'(merge_lanes(prd_period_word, i_apb_pwdata, i_apb_pstrb));
-    end else if (hit_prd_cfg) begin
-      merged_word = GLOBAL_FIELD_W'(merge_lanes(prd_cfg_word, i_apb_pwdata, i_apb_pstrb));
-    end else if (hit_prd_rot) begin
-      merged_word = GLOBAL_FIELD_W'(merge_lanes(prd_rot_word, i_apb_pwdata, i_apb_pstrb));
-    end
-  end
-
-  always_comb begin
-    ctrl_enable_nxt    = ctrl_enable_r;
-    ctrl_ref_en_nxt    = ctrl_ref_en_r;
-    mode_shadow_nxt    = mode_shadow_r;
-    wq_high_nxt        = wq_high_r;
-    wq_low_nxt         = wq_low_r;
-    wr_full_margin_nxt = wr_full_margin_r;
-    rd_idle_nxt        = rd_idle_r;
-    stop_bound_nxt     = stop_bound_r;
-    rfm_count_nxt      = rfm_count_r;
-    abo_settle_nxt     = abo_settle_r;
-    ref_same_bank_nxt  = ref_same_bank_r;
-    ref_postpone_nxt   = ref_postpone_r;
-    ref_pullin_nxt     = ref_pullin_r;
-    prd_period_nxt     = prd_period_r;
-    prd_quiet_nxt      = prd_quiet_r;
-    prd_act_cap_nxt    = prd_act_cap_r;
-    rot_shadow_nxt     = rot_shadow_r;
-
-    if (wr_done) begin
-      if (hit_ctrl) begin
-        ctrl_enable_nxt = merged_word[0];
-        ctrl_ref_en_nxt = merged_word[1];
-      end
-      if (hit_mode) begin
-        mode_shadow_nxt = merged_word[0];
-      end
-      if (hit_sched) begin
-        wq_high_nxt        = merged_word[5:0];
-        wq_low_nxt         = merged_word[13:8];
-        wr_full_margin_nxt = merged_word[21:16];
-      end
-      if (hit_rdidle) begin
-        rd_idle_nxt = merged_word[15:0];
-      end
-      if (hit_abo) begin
-        stop_bound_nxt = merged_word[5:0];
-        abo_settle_nxt = merged_word[23:16];
-
-        // The reserved count reads back as four RFMs
-        rfm_count_nxt  = (merged_word[9:8] == RFM_COUNT_RSVD) ? 2'(RFM_CNT_4) : merged_word[9:8];
-      end
-      if (hit_ref) begin
-        ref_same_bank_nxt = merged_word[0];
-        ref_postpone_nxt  = merged_word[6:4];
-        ref_pullin_nxt    = merged_word[10:8];
-      end
-      if (hit_prd_period) begin
-        prd_period_nxt = merged_word[15:0];
-      end
-      if (hit_prd_cfg) begin
-        prd_quiet_nxt   = merged_word[7:0];
-        prd_act_cap_nxt = merged_word[15:8];
-      end
-
-      // A rotation length of 0 is stored as 1, and one above 8 as 8
-      if (hit_prd_rot) begin
-        if (merged_word[PRD_ROT_W-1:0] == '0) begin
-          rot_shadow_nxt = PRD_ROT_W'(1);
-        end else if (merged_word[PRD_ROT_W-1:0] > PRD_ROT_W'(unsigned'(ROT_MAX))) begin
-          rot_shadow_nxt = PRD_ROT_W'(unsigned'(ROT_MAX));
-        end else begin
-          rot_shadow_nxt = merged_word[PRD_ROT_W-1:0];
-        end
-      end
-    end
-  end
-
-  // A flag event in the cycle of its clear wins, so no event is lost
-  assign flags_nxt         = flag_events | (flags_r & ~flag_clear);
-
-  assign apply_pending_nxt = apply_request || (apply_pending_r && !apply_now);
-  assign mode_live_nxt     = apply_now ? mode_shadow_r : mode_live_r;
-  assign rot_live_nxt      = apply_now ? rot_shadow_r : rot_live_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ctrl_enable_r    <= 1'b0;
-      ctrl_ref_en_r    <= 1'b0;
-      mode_shadow_r    <= 1'b0;
-      mode_live_r      <= 1'b0;
-      apply_pending_r  <= 1'b0;
-      flags_r          <= '0;
-      wq_high_r        <= 6'd24;
-      wq_low_r         <= 6'd8;
-      wr_full_margin_r <= 6'd4;
-      rd_idle_r        <= 16'd64;
-      stop_bound_r     <= 6'd16;
-      rfm_count_r      <= 2'(RFM_CNT_1);
-      abo_settle_r     <= 8'd8;
-      ref_same_bank_r  <= 1'b0;
-      ref_postpone_r   <= 3'd4;
-      ref_pullin_r     <= 3'd4;
-      prd_period_r     <= 16'd682;
-      prd_quiet_r      <= 8'd32;
-      prd_act_cap_r    <= 8'd5;
-      rot_shadow_r     <= PRD_ROT_W'(PRD_ROT_RESET);
-      rot_live_r       <= PRD_ROT_W'(PRD_ROT_RESET);
-    end else begin
-      ctrl_enable_r    <= ctrl_enable_nxt;
-      ctrl_ref_en_r    <= ctrl_ref_en_nxt;
-      mode_shadow_r    <= mode_shadow_nxt;
-      mode_live_r      <= mode_live_nxt;
-      apply_pending_r  <= apply_pending_nxt;
-      flags_r          <= flags_nxt;
-      wq_high_r        <= wq_high_nxt;
-      wq_low_r         <= wq_low_nxt;
-      wr_full_margin_r <= wr_full_margin_nxt;
-      rd_idle_r        <= rd_idle_nxt;
-      stop_bound_r     <= stop_bound_nxt;
-      rfm_count_r      <= rfm_count_nxt;
-      abo_settle_r     <= abo_settle_nxt;
-      ref_same_bank_r  <= ref_same_bank_nxt;
-      ref_postpone_r   <= ref_postpone_nxt;
-      ref_pullin_r     <= ref_pullin_nxt;
-      prd_period_r     <= prd_period_nxt;
-      prd_quiet_r      <= prd_quiet_nxt;
-      prd_act_cap_r    <= prd_act_cap_nxt;
-      rot_shadow_r     <= rot_shadow_nxt;
-      rot_live_r       <= rot_live_nxt;
-    end
-  end
+  hz_csr_global u_global (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_write             (wr_done),
+      .i_hit               (global_hit),
+      .i_wdata             (i_apb_pwdata),
+      .i_strb              (i_apb_pstrb),
+      .i_interval_start    (i_interval_start),
+      .i_episode_active    (i_episode_active),
+      .i_write_mode        (i_write_mode),
+      .i_evt_alert_periodic(i_evt_alert_periodic),
+      .i_prd_late          (i_prd_late),
+      .i_quota_over        (i_quota_over),
+      .i_rd_unexpected     (i_rd_unexpected),
+      .o_rd_data           (global_rd_data),
+      .o_ctrl              (o_ctrl),
+      .o_enable            (ctrl_enable),
+      .o_apply_now         (apply_now)
+  );
 
   // ===========================================================================
   // Timing registers
@@ -597,28 +349,8 @@ module hz_csr
   // ===========================================================================
   always_comb begin
     fetch_data_nxt = '0;
-    if (hit_ctrl) begin
-      fetch_data_nxt = ctrl_word;
-    end else if (hit_apply) begin
-      fetch_data_nxt = apply_word;
-    end else if (hit_mode) begin
-      fetch_data_nxt = mode_word;
-    end else if (hit_status) begin
-      fetch_data_nxt = status_word;
-    end else if (hit_sched) begin
-      fetch_data_nxt = sched_word;
-    end else if (hit_rdidle) begin
-      fetch_data_nxt = rdidle_word;
-    end else if (hit_abo) begin
-      fetch_data_nxt = abo_word;
-    end else if (hit_ref) begin
-      fetch_data_nxt = ref_word;
-    end else if (hit_prd_period) begin
-      fetch_data_nxt = prd_period_word;
-    end else if (hit_prd_cfg) begin
-      fetch_data_nxt = prd_cfg_word;
-    end else if (hit_prd_rot) begin
-      fetch_data_nxt = prd_rot_word;
+    if (global_hit != '0) begin
+      fetch_data_nxt = global_rd_data;
     end else if (hit_id) begin
       fetch_data_nxt = ID_VALUE;
     end else if (hit_timing) begin
@@ -655,28 +387,7 @@ module hz_csr
   // ===========================================================================
   // Live configuration
   // ===========================================================================
-  assign o_timing = timing_live;
-
-  always_comb begin
-    o_ctrl                = '0;
-    o_ctrl.enable         = ctrl_enable_r;
-    o_ctrl.ref_enable     = ctrl_ref_en_r;
-    o_ctrl.ref_same_bank  = ref_same_bank_r;
-    o_ctrl.periodic       = mode_live_r;
-    o_ctrl.ref_postpone   = ref_postpone_r;
-    o_ctrl.ref_pullin     = ref_pullin_r;
-    o_ctrl.stop_bound     = stop_bound_r;
-    o_ctrl.rfm_count      = rfm_cnt_e'(rfm_count_r);
-    o_ctrl.abo_settle     = abo_settle_r;
-    o_ctrl.wq_high        = wq_high_r;
-    o_ctrl.wq_low         = wq_low_r;
-    o_ctrl.rd_idle        = rd_idle_r;
-    o_ctrl.wr_full_margin = wr_full_margin_r;
-    o_ctrl.prd_period     = prd_period_r;
-    o_ctrl.prd_quiet      = prd_quiet_r;
-    o_ctrl.prd_act_cap    = prd_act_cap_r;
-    o_ctrl.prd_rot_len    = rot_live_r;
-  end
+  assign o_timing  = timing_live;
 
   assign o_dom_cfg = dom_live_r;
 
@@ -715,45 +426,25 @@ module hz_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       access_done && !i_apb_pwrite && o_apb_pslverr |-> (o_apb_prdata == '0));
   a_timing_locked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctrl_enable_r |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctrl_enable |=> $stable(
       timing_live
   ) || $past(
-      !ctrl_enable_r
+      !ctrl_enable
   ));
-  a_mode_at_apply :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !apply_now |=> $stable(mode_live_r));
-  a_pending_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      apply_pending_r && !apply_now |=> apply_pending_r);
-  a_apply_clears :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      apply_now && !apply_request |=> !apply_pending_r);
-  a_flag_sticky :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (flag_events != '0) |=> ((flags_r & $past(
-      flag_events
-  )) == $past(
-      flag_events
-  )));
-  a_rot_len_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (rot_live_r != '0) && (rot_live_r <= PRD_ROT_W'(unsigned'(ROT_MAX))));
-  a_rfm_count_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rfm_count_r != RFM_COUNT_RSVD);
   a_write_one_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_done |-> $onehot(
       {
-        hit_ctrl,
-        hit_apply,
-        hit_mode,
-        hit_status,
-        hit_sched,
-        hit_rdidle,
-        hit_abo,
-        hit_ref,
-        hit_prd_period,
-        hit_prd_cfg,
-        hit_prd_rot,
+        global_hit.ctrl,
+        global_hit.apply,
+        global_hit.mode,
+        global_hit.status,
+        global_hit.sched,
+        global_hit.rdidle,
+        global_hit.abo,
+        global_hit.refresh,
+        global_hit.prd_period,
+        global_hit.prd_cfg,
+        global_hit.prd_rot,
         hit_id,
         hit_timing,
         hit_dom,

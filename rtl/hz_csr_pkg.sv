@@ -1,5 +1,5 @@
 // =============================================================================
-// hz_csr_pkg.sv : counter numbering for the register file
+// hz_csr_pkg.sv : register file types, counter numbering and byte lanes
 // =============================================================================
 
 package hz_csr_pkg;
@@ -36,5 +36,34 @@ package hz_csr_pkg;
     domain_t               domain;
     logic [CNT_KIND_W-1:0] kind;
   } cnt_id_t;
+
+  // ===========================================================================
+  // Global register hits
+  // ===========================================================================
+  typedef struct packed {
+    logic ctrl;
+    logic apply;
+    logic mode;
+    logic status;
+    logic sched;
+    logic rdidle;
+    logic abo;
+    logic refresh;
+    logic prd_period;
+    logic prd_cfg;
+    logic prd_rot;
+  } global_hit_t;
+
+  // ===========================================================================
+  // Byte lane merge
+  // ===========================================================================
+  function automatic logic [APB_DATA_W-1:0] merge_lanes(
+      logic [APB_DATA_W-1:0] old_word, logic [APB_DATA_W-1:0] new_word, logic [3:0] strobe);
+    logic [APB_DATA_W-1:0] merged;
+    for (int b = 0; b < 4; b++) begin
+      merged[8*b+:8] = strobe[b] ? new_word[8*b+:8] : old_word[8*b+:8];
+    end
+    return merged;
+  endfunction
 
 endpackage

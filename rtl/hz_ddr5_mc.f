@@ -53,5 +53,6 @@ rtl/hz_csr_pkg.sv
 rtl/hz_csr_counter.sv
 rtl/hz_csr_counter_bank.sv
 rtl/hz_csr_counters.sv
+rtl/hz_csr_global.sv
 rtl/hz_csr.sv
 rtl/hz_ddr5_mc.sv
