@@ -37,6 +37,7 @@ rtl/hz_refresh_pkg.sv
 rtl/hz_refresh_window.sv
 rtl/hz_refresh_alert_check.sv
 rtl/hz_refresh_seq.sv
+rtl/hz_refresh_policy.sv
 rtl/hz_refresh.sv
 rtl/hz_prac_abo.sv
 rtl/hz_prac_pair_flags.sv
