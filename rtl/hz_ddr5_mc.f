@@ -36,6 +36,7 @@ rtl/hz_dfi_if.sv
 rtl/hz_refresh_pkg.sv
 rtl/hz_refresh_window.sv
 rtl/hz_refresh_alert_check.sv
+rtl/hz_refresh_seq_cmd.sv
 rtl/hz_refresh_seq.sv
 rtl/hz_refresh_policy.sv
 rtl/hz_refresh.sv

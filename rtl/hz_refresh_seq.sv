@@ -159,90 +159,32 @@ module hz_refresh_seq
   assign rfm_go = (rfm_owed_r != '0) && (rfm_go_r || rfm_drain) && !i_ref_force;
   assign slot_pending = slot_ref_owed_r || (slot_rfm_owed_r != '0);
 
-  // The older of two colliding scheduled commands goes first
-  always_comb begin
-    slot_head_ref = 1'b0;
-    slot_head_rfm = 1'b0;
-    if (slot_ref_owed_r && (slot_ref_first_r || (slot_rfm_owed_r == '0))) begin
-      slot_head_ref = 1'b1;
-    end else if (slot_rfm_owed_r != '0) begin
-      slot_head_rfm = 1'b1;
-    end else if (i_slot_ref) begin
-      slot_head_ref = 1'b1;
-    end else if (i_slot_rfm) begin
-      slot_head_rfm = 1'b1;
-    end
-  end
-
-  always_comb begin
-    req      = '0;
-    req.cmd  = CMD_NOP;
-    req.prio = CLASS_REF;
-    if (state_r == SEQ_ISSUE) begin
-      case (job_r)
-        JOB_INIT: begin
-          req.prio = CLASS_INIT;
-          if (!init_pre_r && i_rdy_prea) begin
-            req.valid = 1'b1;
-            req.cmd   = CMD_PREA;
-          end
-        end
-        JOB_RFM: begin
-          req.prio = CLASS_RFM;
-          if (i_rdy_rfmab) begin
-            req.valid = rfm_go_r;
-            req.cmd   = CMD_RFMAB;
-          end else if (any_open && i_rdy_prea) begin
-            req.valid = 1'b1;
-            req.cmd   = CMD_PREA;
-          end
-        end
-        JOB_REFAB: begin
-          if (i_rdy_refab) begin
-            req.valid = !ref_yield;
-            req.cmd   = CMD_REFAB;
-          end else if (any_open && i_rdy_prea) begin
-            req.valid = !ref_yield;
-            req.cmd   = CMD_PREA;
-          end
-        end
-        JOB_REFSB: begin
-          req.ba = ba_r;
-          if (i_rdy_refsb[ba_r]) begin
-            req.valid = !ref_yield;
-            req.cmd   = CMD_REFSB;
-          end else if (set_open[ba_r] && i_rdy_presb[ba_r]) begin
-            req.valid = !ref_yield;
-            req.cmd   = CMD_PRESB;
-          end
-        end
-        // The PREA waits for its fixed point before the slot, so that its
-        // cycle depends on the grid and not on the rank's last commands
-        JOB_SLOT: begin
-          req.prio = CLASS_SLOT;
-          req.grid = 1'b1;
-          if (slot_head_ref && i_rdy_refab) begin
-            req.valid = 1'b1;
-            req.cmd   = CMD_REFAB;
-          end else if (slot_head_rfm && i_rdy_rfmab) begin
-            req.valid = 1'b1;
-            req.cmd   = CMD_RFMAB;
-          end else if (any_open && i_rdy_prea &&
-                       (i_sched_prea || slot_head_ref || slot_head_rfm)) begin
-            req.prio  = slot_head_ref || slot_head_rfm ? CLASS_SLOT : CLASS_RFM;
-            req.valid = 1'b1;
-            req.cmd   = CMD_PREA;
-          end
-        end
-        JOB_NONE: begin
-          req.valid = 1'b0;
-        end
-        default: begin
-          req.valid = 1'b0;
-        end
-      endcase
-    end
-  end
+  hz_refresh_seq_cmd u_cmd (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_issue         (state_r == SEQ_ISSUE),
+      .i_job           (job_r),
+      .i_ba            (ba_r),
+      .i_init_pre      (init_pre_r),
+      .i_rfm_go        (rfm_go_r),
+      .i_ref_yield     (ref_yield),
+      .i_slot_ref_owed (slot_ref_owed_r),
+      .i_slot_ref_first(slot_ref_first_r),
+      .i_slot_rfm_owed (slot_rfm_owed_r),
+      .i_slot_ref      (i_slot_ref),
+      .i_slot_rfm      (i_slot_rfm),
+      .i_sched_prea    (i_sched_prea),
+      .i_any_open      (any_open),
+      .i_set_open      (set_open),
+      .i_rdy_prea      (i_rdy_prea),
+      .i_rdy_refab     (i_rdy_refab),
+      .i_rdy_rfmab     (i_rdy_rfmab),
+      .i_rdy_refsb     (i_rdy_refsb),
+      .i_rdy_presb     (i_rdy_presb),
+      .o_req           (req),
+      .o_slot_head_ref (slot_head_ref),
+      .o_slot_head_rfm (slot_head_rfm)
+  );
 
   assign o_req = req;
 
@@ -657,16 +599,6 @@ module hz_refresh_seq
                                         ($past(
       bank_block_r, BLOCK_COVER
   ) == bank_block_r)));
-
-  // Readiness gates every command
-  a_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                             req.valid |->
-                             (((req.cmd == CMD_PREA) && i_rdy_prea) ||
-                              ((req.cmd == CMD_REFAB) && i_rdy_refab) ||
-                              ((req.cmd == CMD_RFMAB) && i_rdy_rfmab) ||
-                              ((req.cmd == CMD_REFSB) && i_rdy_refsb[req.ba]) ||
-                              ((req.cmd == CMD_PRESB) && i_rdy_presb[req.ba])));
 
   // No demand refresh goes ahead of owed RFMs unless it is forced
   a_rfm_first :
