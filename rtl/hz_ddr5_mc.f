@@ -36,9 +36,12 @@ rtl/hz_dfi_if.sv
 rtl/hz_refresh_pkg.sv
 rtl/hz_refresh_window.sv
 rtl/hz_refresh_alert_check.sv
+rtl/hz_refresh_seq_cmd.sv
 rtl/hz_refresh_seq.sv
+rtl/hz_refresh_policy.sv
 rtl/hz_refresh.sv
 rtl/hz_prac_abo.sv
+rtl/hz_prac_pair_flags.sv
 rtl/hz_prac_count.sv
 rtl/hz_prac_limit.sv
 rtl/hz_prac_budget.sv
@@ -52,5 +55,6 @@ rtl/hz_csr_pkg.sv
 rtl/hz_csr_counter.sv
 rtl/hz_csr_counter_bank.sv
 rtl/hz_csr_counters.sv
+rtl/hz_csr_global.sv
 rtl/hz_csr.sv
 rtl/hz_ddr5_mc.sv
