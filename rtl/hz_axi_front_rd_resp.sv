@@ -70,11 +70,6 @@ module hz_axi_front_rd_resp
   entry_idx_t                                 sel_entry;
   logic                                       sel_fire;
 
-  // RAM write stage
-  logic                                       ram_wr_valid_r;
-  entry_idx_t                                 ram_wr_entry_r;
-  logic       [ AXI_DATA_W-1:0]               ram_wr_data_r;
-
   // RAM read stage
   logic                                       read_valid_r;
   entry_idx_t                                 read_entry_r;
@@ -215,28 +210,6 @@ module hz_axi_front_rd_resp
   end
 
   // ===========================================================================
-  // RAM write stage
-  // ===========================================================================
-  // The beat is registered next to the macros, because their write pins would
-  // otherwise be driven across the die from another unit's flops. Its entry
-  // turns present in the same cycle, and the earliest RAM read of that entry
-  // comes one cycle after this write.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ram_wr_valid_r <= 1'b0;
-    end else begin
-      ram_wr_valid_r <= i_rdb_wr_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_rdb_wr_valid) begin
-      ram_wr_entry_r <= i_rdb_wr_entry;
-      ram_wr_data_r  <= i_rdb_wr_data;
-    end
-  end
-
-  // ===========================================================================
   // RAM read stage
   // ===========================================================================
   always_ff @(posedge i_clk) begin
@@ -266,9 +239,9 @@ module hz_axi_front_rd_resp
       .WIDTH(AXI_DATA_W)
   ) u_rdb (
       .i_clk    (i_clk),
-      .i_wr_en  (ram_wr_valid_r),
-      .i_wr_addr(ram_wr_entry_r),
-      .i_wr_data(ram_wr_data_r),
+      .i_wr_en  (i_rdb_wr_valid),
+      .i_wr_addr(i_rdb_wr_entry),
+      .i_wr_data(i_rdb_wr_data),
       .i_rd_en  (read_valid_r && (resp_r[read_entry_r] == RESP_OKAY)),
       .i_rd_addr(read_entry_r),
       .o_rd_data(ram_rd_data)
@@ -341,10 +314,6 @@ module hz_axi_front_rd_resp
                                          i_rdb_wr_valid && link_valid_r &&
                                          (link_entry_r == i_rdb_wr_entry) |->
                                          link_resp_r == RESP_OKAY);
-  a_write_before_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                          read_valid_r && ram_wr_valid_r |->
-                                          ram_wr_entry_r != read_entry_r);
   a_one_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) link_valid_r |-> $onehot0(tail_match));
   a_head_is_busy :
