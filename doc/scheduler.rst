@@ -380,6 +380,11 @@ class 1 of the row pick, but they never override the row-hit-first rule.
    * - row hit
      - no PRE reaches the bank until the head's column command is on the bus
 
+Stage 1 applies these rights to the head of its own cycle. A PRE that stage 1 picked before an
+entry was the head is caught in stage 2. The head of the cycle after stage 2 is one of the two
+entries of the first step, so ``hz_sched_head`` registers the banks in which one of them hits, and
+stage 2 drops a PRE of any other entry to such a bank unless that entry was the head in stage 1.
+
 7.2 Bound
 ---------
 
@@ -468,6 +473,12 @@ wait of every entry against the bound of section 7. Each test runs on seeds 1 an
      - pass
    * - row_hit_first
      - a miss waits for the queued hits, a starving miss takes the bank while hits keep arriving
+     - pass
+   * - head_row_kept
+     - a read hit becomes the head in the cycles after the write head that opened its row is
+       served, while write mode still lets the miss of a younger read precharge the bank, with
+       readiness from the bank state alone; no row command reaches the bank before the read's
+       column command
      - pass
    * - dir_high, dir_urgent, dir_starve, dir_cap, dir_idle
      - each write-mode trigger alone, and the return at the low watermark

@@ -102,6 +102,7 @@ module hz_sched
   bank_idx_t                    head_bank;
   logic                         head_hit;
   logic                         head_miss;
+  logic       [  NUM_BANKS-1:0] head_keep_bank;
 
   logic       [   RQ_DEPTH-1:0] rq_col_cand;
   logic       [   RQ_DEPTH-1:0] rq_col_head;
@@ -224,7 +225,8 @@ module hz_sched
     .o_wq_head  (wq_head),
     .o_bank     (head_bank),
     .o_hit      (head_hit),
-    .o_miss     (head_miss)
+    .o_miss     (head_miss),
+    .o_keep_bank(head_keep_bank)
   );
 
   always_comb begin
@@ -455,6 +457,7 @@ module hz_sched
     .i_row_last_credit(row_last_credit),
     .i_faw_full       (faw_full),
     .i_last_rank      (last_rank_r),
+    .i_keep_bank      (head_keep_bank),
     .o_col_valid      (rd_col_valid),
     .o_col_index      (rd_col_index),
     .o_col_auto_pre   (rd_col_auto_pre),
@@ -500,6 +503,7 @@ module hz_sched
     .i_row_last_credit(row_last_credit),
     .i_faw_full       (faw_full),
     .i_last_rank      (last_rank_r),
+    .i_keep_bank      (head_keep_bank),
     .o_col_valid      (wr_col_valid),
     .o_col_index      (wr_col_index),
     .o_col_auto_pre   (wr_col_auto_pre),

@@ -25,38 +25,48 @@ module hz_sched_head
   output logic      [WQ_DEPTH-1:0] o_wq_head,
   output bank_idx_t                o_bank,
   output logic                     o_hit,
-  output logic                     o_miss
+  output logic                     o_miss,
+
+  // Banks in which an entry that can be the head in the next cycle hits
+  output logic [NUM_BANKS-1:0] o_keep_bank
 );
 
-  logic      [RQ_DEPTH-1:0] rq_pending;
-  logic      [WQ_DEPTH-1:0] wq_pending;
-  logic      [RQ_DEPTH-1:0] rq_pending_r;
-  logic      [WQ_DEPTH-1:0] wq_pending_r;
-  logic      [RQ_DEPTH-1:0] rq_enq;
-  logic      [WQ_DEPTH-1:0] wq_enq;
+  logic      [ RQ_DEPTH-1:0] rq_pending;
+  logic      [ WQ_DEPTH-1:0] wq_pending;
+  logic      [ RQ_DEPTH-1:0] rq_pending_r;
+  logic      [ WQ_DEPTH-1:0] wq_pending_r;
+  logic      [ RQ_DEPTH-1:0] rq_enq;
+  logic      [ WQ_DEPTH-1:0] wq_enq;
 
   // Row r, bit w: read r entered before write w
-  logic      [WQ_DEPTH-1:0] cross_r      [RQ_DEPTH];
+  logic      [ WQ_DEPTH-1:0] cross_r       [RQ_DEPTH];
 
-  logic      [RQ_DEPTH-1:0] rq_first;
-  logic      [WQ_DEPTH-1:0] wq_first;
-  logic      [RQ_DEPTH-1:0] rq_first_r;
-  logic      [WQ_DEPTH-1:0] wq_first_r;
-  logic      [RQ_DEPTH-1:0] rq_before_w;
-  logic                     read_older;
-  logic                     head_write;
+  logic      [ RQ_DEPTH-1:0] rq_first;
+  logic      [ WQ_DEPTH-1:0] wq_first;
+  logic      [ RQ_DEPTH-1:0] rq_first_r;
+  logic      [ WQ_DEPTH-1:0] wq_first_r;
+  logic      [ RQ_DEPTH-1:0] rq_before_w;
+  logic                      read_older;
+  logic                      head_write;
 
-  logic                     valid_r;
-  logic                     is_write_r;
-  logic      [RQ_DEPTH-1:0] rq_head_r;
-  logic      [WQ_DEPTH-1:0] wq_head_r;
-  bank_idx_t                bank_r;
-  bank_idx_t                bank_nxt;
+  logic                      valid_r;
+  logic                      is_write_r;
+  logic      [ RQ_DEPTH-1:0] rq_head_r;
+  logic      [ WQ_DEPTH-1:0] wq_head_r;
+  bank_idx_t                 bank_r;
+  bank_idx_t                 bank_nxt;
 
-  logic      [RQ_DEPTH-1:0] rq_hit;
-  logic      [RQ_DEPTH-1:0] rq_miss;
-  logic      [WQ_DEPTH-1:0] wq_hit;
-  logic      [WQ_DEPTH-1:0] wq_miss;
+  logic      [ RQ_DEPTH-1:0] rq_hit;
+  logic      [ RQ_DEPTH-1:0] rq_miss;
+  logic      [ WQ_DEPTH-1:0] wq_hit;
+  logic      [ WQ_DEPTH-1:0] wq_miss;
+
+  bank_idx_t                 rq_first_bank;
+  bank_idx_t                 wq_first_bank;
+  logic                      rq_first_hit;
+  logic                      wq_first_hit;
+  logic      [NUM_BANKS-1:0] keep_bank_nxt;
+  logic      [NUM_BANKS-1:0] keep_bank_r;
 
   // ===========================================================================
   // Order between the queues
@@ -116,6 +126,38 @@ module hz_sched_head
       wq_first_r <= wq_first;
     end
   end
+
+  // ===========================================================================
+  // Rows of the next head
+  // ===========================================================================
+  // The head of the next cycle is one of the two entries registered here. A
+  // PRE that stage 1 picked before either was the head reaches stage 2 in that
+  // cycle, so the banks in which they hit are registered beside them and stage
+  // 2 drops such a PRE.
+  always_comb begin
+    rq_first_bank = '0;
+    wq_first_bank = '0;
+    for (int i = 0; i < RQ_DEPTH; i++) begin
+      rq_first_bank = rq_first_bank | (i_rq_entry[i].bank & {BANK_W{rq_first[i]}});
+    end
+    for (int i = 0; i < WQ_DEPTH; i++) begin
+      wq_first_bank = wq_first_bank | (i_wq_entry[i].bank & {BANK_W{wq_first[i]}});
+    end
+    rq_first_hit = |(rq_first & rq_hit);
+    wq_first_hit = |(wq_first & wq_hit);
+    keep_bank_nxt = ({NUM_BANKS{rq_first_hit}} & (NUM_BANKS'(1'b1) << rq_first_bank)) |
+                    ({NUM_BANKS{wq_first_hit}} & (NUM_BANKS'(1'b1) << wq_first_bank));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      keep_bank_r <= '0;
+    end else begin
+      keep_bank_r <= keep_bank_nxt;
+    end
+  end
+
+  assign o_keep_bank = keep_bank_r;
 
   // ===========================================================================
   // Older of the two
@@ -188,9 +230,9 @@ module hz_sched_head
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({rq_head_r, wq_head_r}));
   a_first_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      rq_first_r
+    rq_first_r
   ) && $onehot0(
-      wq_first_r
+    wq_first_r
   ));
   a_head_dir :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

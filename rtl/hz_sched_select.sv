@@ -44,6 +44,9 @@ module hz_sched_select
   input logic       [NUM_RANKS-1:0] i_faw_full,
   input logic       [   RANK_W-1:0] i_last_rank,
 
+  // Banks in which an entry that can be the head of the grant cycle hits
+  input logic [NUM_BANKS-1:0] i_keep_bank,
+
   // Column pick
   output logic                  o_col_valid,
   output logic      [IDX_W-1:0] o_col_index,
@@ -99,6 +102,9 @@ module hz_sched_select
   // After a column grant only the same rank, direction and another bank group
   // may follow in the next cycle. The credit that grant used up is dropped
   // here, and a reload in this cycle gives every weighted domain credit again.
+  // A PRE of an entry other than the head is dropped in a bank in which the
+  // head of the grant cycle may hit, because stage 1 picked it before that
+  // entry was the head.
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       bank_idx_t              bank;
@@ -120,7 +126,8 @@ module hz_sched_select
       row_mask = (i_row_grant.valid && (bank == i_row_bank)) ||
                  (i_row_grant.valid && i_row_grant.is_act && i_row_act[i] && (rank == row_rank) &&
                   ((bg == row_bg) || row_faw)) ||
-                 (i_col_grant.valid && (bank == i_col_bank));
+                 (i_col_grant.valid && (bank == i_col_bank)) ||
+                 (!i_row_act[i] && !i_row_head[i] && i_keep_bank[bank]);
 
       credit_gone = i_col_grant.valid && i_col_last_credit && (i_entry[i].domain == i_col_domain);
       act_credit_gone = i_row_grant.valid && i_row_grant.is_act && i_row_last_credit &&

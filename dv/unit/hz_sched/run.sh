@@ -7,6 +7,7 @@ set -u
 BIN=$1
 OUT=$2
 TESTS="random_mix random_read starve_stress oldest_first act_oldest auto_pre row_hit_first
+       head_row_kept
        dir_high dir_urgent dir_starve dir_cap dir_cap_turn dir_cap_share dir_idle dir_no_write
        dir_throttled
        share_3to1 share_3to1_equal share_2to1 share_1to1to2 share_rowhit disable"

@@ -71,6 +71,14 @@ module tb_hz_sched;
     bit hold;
   } enq_req_t;
 
+  // Command on the bus, for directed checks of the order on a bank
+  typedef struct {
+    longint cycle;
+    int     entry;
+    int     bank;
+    cmd_e   cmd;
+  } bus_log_t;
+
   typedef struct {
     bit mode;
     int hits_rd[NUM_BANKS];
@@ -130,6 +138,8 @@ module tb_hz_sched;
   longint                        last_grant_cycle;
   int                            grant_order      [               $];
   int                            act_order        [               $];
+  bus_log_t                      col_log          [               $];
+  bus_log_t                      row_log          [               $];
 
   // ===========================================================================
   // Stimulus knobs
@@ -145,6 +155,7 @@ module tb_hz_sched;
   bit                            random_throttle;
   int                            rd_free_min;
   int                            rd_free_max;
+  bit                            free_ready;
   bit                            force_cap        [     NUM_DOMAINS];
   int                            backlog_target   [     NUM_DOMAINS];
 
@@ -549,7 +560,7 @@ module tb_hz_sched;
       t   = 8 * cycle + longint'(COL_PHASE);
       k   = slot_of(issued0.is_write, int'(issued0.entry));
       why = rule_check(issued0.slot.cmd, b0, t);
-      if (why != "") begin
+      if (why != "" && !free_ready) begin
         fail($sformatf("%s to bank %0d breaks %s", issued0.slot.cmd.name(), b0, why));
       end
       check_block("column command", col_block_from[rank_of(b0)]);
@@ -559,6 +570,7 @@ module tb_hz_sched;
         close_bank(b0);
         ap_cmds++;
       end
+      col_log.push_back('{cycle: cycle, entry: k, bank: b0, cmd: issued0.slot.cmd});
       ent[k].pending = 1'b0;
       ent[k].free_at = issued0.is_write ? cycle + longint'(TIMING_RESET.t_wrdata) :
                                           cycle + longint'($urandom_range(rd_free_max, rd_free_min))
@@ -585,8 +597,9 @@ module tb_hz_sched;
       int k;
       t   = 8 * cycle + longint'(ROW_PHASE);
       k   = slot_of(issued1.is_write, int'(issued1.entry));
+      row_log.push_back('{cycle: cycle, entry: k, bank: b1, cmd: issued1.slot.cmd});
       why = rule_check(issued1.slot.cmd, b1, t);
-      if (why != "") begin
+      if (why != "" && !free_ready) begin
         fail($sformatf("%s to bank %0d breaks %s", issued1.slot.cmd.name(), b1, why));
       end
       check_block("row command", bank_block_from[b1]);
@@ -906,10 +919,17 @@ module tb_hz_sched;
     for (int b = 0; b < NUM_BANKS; b++) begin
       longint t_next;
       t_next = 8 * (cycle + 1 + SCHED_LOOKAHEAD);
-      bank_ready.act[b] <= (rule_check(CMD_ACT, b, t_next + longint'(ROW_PHASE)) == "");
-      bank_ready.pre[b] <= (rule_check(CMD_PRE, b, t_next + longint'(ROW_PHASE)) == "");
-      bank_ready.rd[b]  <= (rule_check(CMD_RD, b, t_next + longint'(COL_PHASE)) == "");
-      bank_ready.wr[b]  <= (rule_check(CMD_WR, b, t_next + longint'(COL_PHASE)) == "");
+      if (free_ready) begin
+        bank_ready.act[b] <= !bank_open[b];
+        bank_ready.pre[b] <= bank_open[b];
+        bank_ready.rd[b]  <= bank_open[b];
+        bank_ready.wr[b]  <= bank_open[b];
+      end else begin
+        bank_ready.act[b] <= (rule_check(CMD_ACT, b, t_next + longint'(ROW_PHASE)) == "");
+        bank_ready.pre[b] <= (rule_check(CMD_PRE, b, t_next + longint'(ROW_PHASE)) == "");
+        bank_ready.rd[b]  <= (rule_check(CMD_RD, b, t_next + longint'(COL_PHASE)) == "");
+        bank_ready.wr[b]  <= (rule_check(CMD_WR, b, t_next + longint'(COL_PHASE)) == "");
+      end
       bank_open_vec[b]  <= bank_open[b];
     end
   endfunction
@@ -986,6 +1006,7 @@ module tb_hz_sched;
     random_throttle = 1'b0;
     rd_free_min     = 2;
     rd_free_max     = 12;
+    free_ready      = 1'b0;
   endfunction
 
   task automatic start();
@@ -1036,6 +1057,8 @@ module tb_hz_sched;
     reserve_prev = 1'b0;
     grant_order.delete();
     act_order.delete();
+    col_log.delete();
+    row_log.delete();
     repeat (4) @(posedge clk);
     rst_n   <= 1'b1;
     running <= 1'b1;

@@ -211,6 +211,62 @@ task automatic test_row_hit_first();
   drain(1000);
 endtask
 
+// A write and a read of domain 1 share a row of one bank, and a younger read
+// of domain 0 wants the other row. Domain 1 has weight 0, so once the three
+// are queued and the scheduler is enabled, the read of domain 0 opens its row
+// first. The write is then the head, closes that row
+// and opens its own, which the older read hits. Once the write is served the
+// read hit is the oldest starving entry, while write mode lasts a few cycles
+// more and no queued hit of that direction holds the row against the miss.
+// The row of the read hit must stay open until its column command.
+// Readiness follows the bank state alone, as in the formal harness.
+task automatic test_head_row_kept();
+  int     bank;
+  longint write_col;
+  longint hit_col;
+  bank              = bank_index(0, 0, 0);
+  free_ready        = 1'b1;
+  ctrl.wq_high      = 6'd1;
+  ctrl.wq_low       = 6'd0;
+  ctrl.rd_idle      = 16'd4;
+  dom_cfg[0].weight = 8'd2;
+  dom_cfg[1].weight = 8'd0;
+  dom_cfg[0].starve = 16'd3;
+  dom_cfg[1].starve = 16'd3;
+  ctrl.enable       = 1'b0;
+  start();
+  push(1'b1, 1, bank, 1, 0, 1'b0);
+  push(1'b0, 1, bank, 1, 1, 1'b0);
+  push(1'b0, 0, bank, 0, 2, 1'b0);
+  wait_fifo();
+  ctrl.enable <= 1'b1;
+  run_cycles(80);
+
+  write_col = -1;
+  hit_col   = -1;
+  foreach (col_log[n]) begin
+    if (ent[col_log[n].entry].is_write && write_col < 0) begin
+      write_col = col_log[n].cycle;
+    end
+    if (!ent[col_log[n].entry].is_write && ent[col_log[n].entry].row == 1 && hit_col < 0) begin
+      hit_col = col_log[n].cycle;
+    end
+  end
+  check(write_col >= 0 && hit_col > write_col, $sformatf(
+        "write served in cycle %0d, read hit in cycle %0d", write_col, hit_col));
+  foreach (row_log[n]) begin
+    if ($test$plusargs("TRACE")) begin
+      $display("cycle %0d %s bank %0d entry %0d", row_log[n].cycle, row_log[n].cmd.name(),
+               row_log[n].bank, row_log[n].entry);
+    end
+    check(!(row_log[n].cycle > write_col && row_log[n].cycle < hit_col), $sformatf(
+          "%s of entry %0d on the bus in cycle %0d closes the row of the read hit", row_log[n].cmd.name(),
+          row_log[n].entry, row_log[n].cycle));
+  end
+  $display("head_row_kept: write served in cycle %0d, read hit in cycle %0d", write_col, hit_col);
+  drain(200);
+endtask
+
 // ===========================================================================
 // Direction
 // ===========================================================================
@@ -575,6 +631,7 @@ task automatic run_test(string name);
     "act_oldest":    test_act_oldest();
     "auto_pre":      test_auto_pre();
     "row_hit_first": test_row_hit_first();
+    "head_row_kept": test_head_row_kept();
     "dir_high":      test_dir_high();
     "dir_urgent":    test_dir_urgent();
     "dir_starve":    test_dir_starve();
