@@ -34,7 +34,8 @@ The unit is split as follows.
    * - ``hz_sched_pick``
      - Highest class, then the oldest entry by the age matrix, as one-hot and index
    * - ``hz_sched_head``
-     - Oldest starving entry across both queues
+     - Head of the starving entries across both queues, its successor, and the banks that stage 2
+       keeps for them
    * - ``hz_sched_dir``
      - Read and write direction
    * - ``hz_sched_credit``
@@ -348,20 +349,29 @@ below 3.
 7 Starvation
 ============
 
-7.1 Oldest starving entry
--------------------------
+7.1 Head
+--------
 
 An entry is starving once it has waited past its domain's threshold (``starving`` from the queue,
-which is never set on a throttled entry). Starving entries are served oldest first across both
-queues and all banks. ``hz_sched_head`` names one entry, the head, which is the oldest live
-starving entry of both queues. It is found in two registered steps. The first takes the oldest
-live starving entry of each queue with its age matrix. The second compares the two with an order
-matrix of 64 by 32 bits, in which bit (r, w) is set when read r entered before write w. The matrix
-is written when an entry's ``pending`` bit rises, and a read and a write that rise together are
-ordered write first, as in the queue. The head is therefore two cycles old. It is dropped as soon
-as the entry is no longer live and starving, and the next head follows two cycles later.
+which is never set on a throttled entry). Starving entries are served one at a time across both
+queues and all banks through ``hz_sched_head``, which names one entry, the head.
 
-The head has the following rights. Younger starving entries keep class 0 of the column pick and
+The head is chosen in two registered steps. The first takes the oldest live starving entry of each
+queue with its age matrix, leaving out the head itself and every entry whose column command is on
+the bus or granted. The second compares the two with an order matrix of 64 by 32 bits, in which bit
+(r, w) is set when read r entered before write w. The matrix is written when an entry's ``pending``
+bit rises, and a read and a write that rise together are ordered write first, as in the queue. When
+no head is held, the winner of the second step becomes the head, two cycles after it was first seen
+starving.
+
+The head is then kept until its column command is granted or it stops being live and starving. In
+the cycle after its column grant the winner of the second step takes over, so no cycle passes
+without a head while an entry is starving. An older entry that starts starving while a head is
+held waits for that head. It does not take the head over, because the rows that the head has
+opened or closed would otherwise be lost. The direction logic registers the next value of the head
+register, so it sees each head in the same cycle as stage 1.
+
+The head has the following rights. The other starving entries keep class 0 of the column pick and
 class 1 of the row pick, but they never override the row-hit-first rule.
 
 .. list-table::
@@ -376,47 +386,107 @@ class 1 of the row pick, but they never override the row-hit-first rule.
    * - row miss
      - its bank is precharged despite queued hits, and the column candidates of the bank are masked
    * - bank closed
-     - only the head may activate the bank
+     - no other entry activates the bank
    * - row hit
-     - no PRE reaches the bank until the head's column command is on the bus
+     - no other entry precharges the bank
 
-Stage 1 applies these rights to the head of its own cycle. A PRE that stage 1 picked before an
-entry was the head is caught in stage 2. The head of the cycle after stage 2 is one of the two
-entries of the first step, so ``hz_sched_head`` registers the banks in which one of them hits, and
-stage 2 drops a PRE of any other entry to such a bank unless that entry was the head in stage 1.
+Stage 1 applies these rights to the head of its own cycle. Row commands that stage 1 picked before
+an entry was the head are caught in stage 2. An entry can be the head in the cycle after stage 2
+only if it is the next value of the head register or one of the two winners of the first step, so
+``hz_sched_head`` registers the banks in which one of these entries hits and the closed banks that
+one of them needs. Stage 2 drops a PRE to a bank of the first set and an ACT to a bank of the
+second, except the commands of the head of the stage 1 cycle and the ACTs of those entries. A row
+command on the bus in cycle t is therefore checked against every entry that is the head in cycle
+t - 1. An entry that first becomes the head in cycle t can still find its row closed or its bank
+opened to another row by a command on the bus in that cycle, and section 7.2 counts that case.
 
 7.2 Bound
 ---------
 
-The oldest pending request of domain d is served within the bound below, in cycles. The terms use
-the reset timing set and round each rule up to whole cycles.
+The oldest pending request of domain d is served within the bound below, in cycles. Each DRAM rule
+is rounded up to whole cycles, and the values are those of the reset timing set.
 
 .. code-block:: text
 
-   BOUND(d) = STARVE(d) + (RQ_DEPTH + WQ_DEPTH) * ENTRY + MAINT + ABO
+   BOUND(d) = STARVE(d) + START + (RQ_DEPTH + WQ_DEPTH) * ENTRY + MAINT + ABO
 
-   ENTRY = max(TURN, ROW) + HEAD                          = 33 + 3                 =  36
-   TURN  = MODE_HOLD + 4 + (CWL + 8 + tWTR_L)             = 16 + 4 + 10            =  30
-   ROW   = (CWL + 8 + tWR) + tRP + tRCD + 4               = 17 + 6 + 6 + 4         =  33
-   HEAD  = head steps and direction register              = 3
-   MAINT = (CWL + 8 + tWR) + BLOCK_COVER + tRP + tRFC1    = 17 + 3 + 6 + 104       = 130
-   ABO   = 63 + (CWL + 8 + tWR) + 255 + tRP + 4 * tRFM    = 63 + 17 + 255 + 6 + 492 = 833
+   ENTRY = max(TURN, ROW) + 1                              = 44 + 1                 =  45
+   TURN  = MODE_HOLD + 6 + (CWL + 8 + tWTR_L)              = 16 + 6 + 10            =  32
+   ROW   = 15 + (CWL + 8 + tWR) + tRP + tRCD               = 15 + 17 + 6 + 6        =  44
+   START = 2
+   MAINT = (CWL + 8 + tWR) + BLOCK_COVER + tRP + tRFC1     = 17 + 3 + 6 + 104       = 130
+   ABO   = 63 + (CWL + 8 + tWR) + 255 + tRP + 4 * tRFM     = 63 + 17 + 255 + 6 + 492 = 833
 
-ENTRY is the time one head needs: one turnaround, which runs while its bank is closed and opened,
-one close after a write, one activation and the pipeline. An entry that is starving and live can
-only be preceded by heads that entered before it, so at most RQ_DEPTH + WQ_DEPTH - 1 heads come
-ahead of it, and ENTRY is counted once more for its own service. At the reset values the service
-term is 4419 cycles, so the bound is 5443 cycles for the default threshold of 1024.
+ENTRY is the time from the first cycle of one head to the first cycle of the next, which follows
+its column grant by one cycle. ROW covers a head that misses while a column command of another entry
+to its bank is in flight. Stage 1 holds its PRE for 3 cycles until that command is on the bus,
+then the PRE, the ACT and the column command take 4 cycles each from stage 1 to the entry state or
+the grant, one cycle is lost when the previous ACT grant masks the ACT by its bank group, and one
+when the previous column grant masks the column command (section 3.2). TURN covers a head of the
+other direction. The direction may have switched just before the head was known, so the switch to
+the head's direction waits for MODE_HOLD, then 3 cycles pass until the last column command of the
+old direction is on the bus, one is lost to the previous column grant and 2 pass to the grant. The
+two run at the same time, because the head's row commands do not depend on the direction.
+
+START covers the two steps of the head after the entry starts starving. From then on the heads
+follow each other without a gap. Each entry other than the waiting one is the head at most once
+before it, because a head that has been served leaves its slot to a younger entry, and an entry
+younger than the waiting one is chosen only while the waiting one is not yet seen by the first
+step. The waiting entry is therefore served within START + (RQ_DEPTH + WQ_DEPTH) * ENTRY cycles of
+starving. At the reset values the service term is 4320 cycles, so the bound is 6309 cycles for the
+default threshold of 1024, and ``a_starve_bound`` in ``hz_sched`` checks it per domain in
+simulation.
+
+The terms are upper bounds. The DRAM rules of ROW and TURN are added to the pipeline cycles,
+although stage 1 waits for the previous command and for the rule at the same time. A new head
+that finds its row closed by a command on the bus in its first cycle (section 7.1) needs an ACT
+and its column command, which ROW covers.
 
 A throttled entry is outside the bound until its next interval, so its wait restarts when the
 throttle is released. The time in which its rank or bank is blocked for maintenance or an ABO
 episode is not counted, and one maintenance operation and one episode are included once more for
-the commands they hold in flight. The assertion ``a_starve_bound`` in ``hz_sched`` checks the bound
-per domain in simulation, with the wait of every pending entry restarted in every cycle in which it
-is throttled and held in every cycle in which its rank or bank is blocked.
+the commands they hold in flight. ``a_starve_bound`` restarts the wait of every pending entry in
+every cycle in which it is throttled and holds it in every cycle in which its rank or bank is
+blocked.
 
 An entry whose same-block order is not met cannot be the head. Its wait also contains the service
 of the older entry of its block that it waits for, which is bounded by that entry's own domain.
+
+The scheduler harness of the formal verification document counts the wait of a starving entry in
+cooperative cycles only, in which every bank is ready for every command that its state allows and
+nothing is throttled or blocked. STARVE, MAINT, ABO and every DRAM rule are then 0, and the bound
+for N live entries is START + N x ENTRY. The harness counts the cycles from the first cooperative
+cycle in which the entry is starving up to and including its column grant, and ``WAIT_BOUND`` is
+the largest count that the bound allows. The terms are listed below.
+
+.. code-block:: text
+
+   WAIT_BOUND = START + (RQ_SLOTS + WQ_SLOTS) * ENTRY
+   ENTRY      = max(TURN, ROW) + 1
+   TURN       = MODE_HOLD + 6
+   ROW        = 15
+   START      = 2
+
+The table below gives the value at the harness hold time (``MODE_HOLD`` = 4), where TURN is 10 and
+ENTRY is 16. The thresholds ``STARVE_0`` and ``STARVE_1`` and the number of banks ``BANKS_FV`` do
+not enter the bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Harness size
+     - Live entries
+     - ``WAIT_BOUND``
+   * - 1 read, 1 write
+     - 2
+     - 34
+   * - 2 reads, 1 write
+     - 3
+     - 50
+   * - 3 reads, 2 writes
+     - 5
+     - 82
 
 7.3 Periodic mode
 -----------------
@@ -532,3 +602,9 @@ buffering and sizing but without placement or wire load. The result is 118,700 c
 path of 1.69 ns against the 2.857 ns cycle. That run predates ``hz_sched_head``, the per-domain
 write counts, the solo turn set and the debt of ``hz_sched_dir`` and the head masks, which have not
 been synthesized. The full flow with placement has not been run.
+
+The head register and the kept banks of stage 2 (section 7.1) are new since the last synthesis of
+the full design and have not been synthesized, so no timing figure exists for them. They were
+kept off the pick paths of stage 2, which read the kept banks from registers with one bank lookup
+per entry beside the existing masks. The longest new path runs from the live starving vector
+through the hold test of the head register and the bank decoders into the kept-bank registers.

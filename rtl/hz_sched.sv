@@ -96,13 +96,17 @@ module hz_sched
 
   // Oldest starving entry
   logic                         head_valid;
-  logic                         head_is_write;
   logic       [   RQ_DEPTH-1:0] rq_head;
   logic       [   WQ_DEPTH-1:0] wq_head;
   bank_idx_t                    head_bank;
   logic                         head_hit;
   logic                         head_miss;
+  logic                         head_next_valid;
+  logic                         head_next_write;
+  logic       [   RQ_DEPTH-1:0] rq_next;
+  logic       [   WQ_DEPTH-1:0] wq_next;
   logic       [  NUM_BANKS-1:0] head_keep_bank;
+  logic       [  NUM_BANKS-1:0] head_own_bank;
 
   logic       [   RQ_DEPTH-1:0] rq_col_cand;
   logic       [   RQ_DEPTH-1:0] rq_col_head;
@@ -205,28 +209,34 @@ module hz_sched
     .i_wr_dom_at_cap(i_wr_dom_at_cap),
     .i_wr_dom_live  (wr_dom_live),
     .i_rd_dom_live  (rd_dom_live),
-    .i_head_read    (head_valid && !head_is_write),
-    .i_head_write   (head_valid && head_is_write),
+    .i_head_read    (head_next_valid && !head_next_write),
+    .i_head_write   (head_next_valid && head_next_write),
     .o_write_mode   (write_mode)
   );
 
   hz_sched_head u_head (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_rq_entry (i_rq_entry),
-    .i_wq_entry (i_wq_entry),
-    .i_rq_older (i_rq_older),
-    .i_wq_older (i_wq_older),
-    .i_rq_starve(rq_starve),
-    .i_wq_starve(wq_starve),
-    .o_valid    (head_valid),
-    .o_is_write (head_is_write),
-    .o_rq_head  (rq_head),
-    .o_wq_head  (wq_head),
-    .o_bank     (head_bank),
-    .o_hit      (head_hit),
-    .o_miss     (head_miss),
-    .o_keep_bank(head_keep_bank)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_rq_entry     (i_rq_entry),
+    .i_wq_entry     (i_wq_entry),
+    .i_rq_older     (i_rq_older),
+    .i_wq_older     (i_wq_older),
+    .i_rq_starve    (rq_starve),
+    .i_wq_starve    (wq_starve),
+    .i_rq_flight    (rq_flight),
+    .i_wq_flight    (wq_flight),
+    .o_valid        (head_valid),
+    .o_rq_head      (rq_head),
+    .o_wq_head      (wq_head),
+    .o_bank         (head_bank),
+    .o_hit          (head_hit),
+    .o_miss         (head_miss),
+    .o_next_valid   (head_next_valid),
+    .o_next_is_write(head_next_write),
+    .o_rq_next      (rq_next),
+    .o_wq_next      (wq_next),
+    .o_keep_bank    (head_keep_bank),
+    .o_own_bank     (head_own_bank)
   );
 
   always_comb begin
@@ -457,7 +467,9 @@ module hz_sched
     .i_row_last_credit(row_last_credit),
     .i_faw_full       (faw_full),
     .i_last_rank      (last_rank_r),
+    .i_next           (rq_next),
     .i_keep_bank      (head_keep_bank),
+    .i_own_bank       (head_own_bank),
     .o_col_valid      (rd_col_valid),
     .o_col_index      (rd_col_index),
     .o_col_auto_pre   (rd_col_auto_pre),
@@ -503,7 +515,9 @@ module hz_sched
     .i_row_last_credit(row_last_credit),
     .i_faw_full       (faw_full),
     .i_last_rank      (last_rank_r),
+    .i_next           (wq_next),
     .i_keep_bank      (head_keep_bank),
+    .i_own_bank       (head_own_bank),
     .o_col_valid      (wr_col_valid),
     .o_col_index      (wr_col_index),
     .o_col_auto_pre   (wr_col_auto_pre),
@@ -601,41 +615,41 @@ module hz_sched
     return (nck + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE;
   endfunction
 
-  // Starvation bound of domain d, in cycles, at the reset timing set:
-  //   starve[d] + (RQ_DEPTH + WQ_DEPTH) * ENTRY + MAINT + ABO
-  //   ENTRY = max(TURN, ROW) + HEAD, one oldest starving entry served
-  //   TURN  = MODE_HOLD + (CWL + 8 + tWTR_L) + pipeline
-  //   ROW   = (CWL + 8 + tWR) + tRP + tRCD + pipeline, one close and open of a bank
-  //   HEAD  = head pick and direction registers
-  //   MAINT = (CWL + 8 + tWR) + tRP + tRFC1 + block cover, one drain and REFab
-  //   ABO   = stop bound + drain + tRP + four tRFM + settle, one episode
-  localparam int PIPE_CYCLES = SCHED_LOOKAHEAD + 1;
-  localparam int HEAD_CYCLES = 3;
+  // Starvation bound of domain d, in cycles, at the reset timing set
+  //   starve[d] + START + (RQ_DEPTH + WQ_DEPTH) * ENTRY + MAINT + ABO
+  //   ENTRY = max(TURN, ROW) + 1, one head to the next
+  //   TURN  = MODE_HOLD + 6 + (CWL + 8 + tWTR_L)
+  //   ROW   = 15 + (CWL + 8 + tWR) + tRP + tRCD
+  //   START = head steps after the entry starts starving
+  //   MAINT = (CWL + 8 + tWR) + BLOCK_COVER + tRP + tRFC1, one drain and REFab
+  //   ABO   = stop bound + drain + settle + tRP + four tRFM, one episode
+  localparam int START_CYCLES = 2;
+  localparam int TURN_PIPE = 6;
+  localparam int ROW_PIPE = 15;
   localparam int DRAIN_CYCLES = nck_to_cycles(
-      int'(TIMING_RESET.t_cwl) + NCK_PER_CYCLE + int'(TIMING_RESET.t_wr)
+    int'(TIMING_RESET.t_cwl) + NCK_PER_CYCLE + int'(TIMING_RESET.t_wr)
   );
-  localparam int TURN_CYCLES = MODE_HOLD + PIPE_CYCLES + nck_to_cycles(
-      int'(TIMING_RESET.t_cwl) + NCK_PER_CYCLE + int'(TIMING_RESET.t_wtr_l)
+  localparam int TURN_CYCLES = MODE_HOLD + TURN_PIPE + nck_to_cycles(
+    int'(TIMING_RESET.t_cwl) + NCK_PER_CYCLE + int'(TIMING_RESET.t_wtr_l)
   );
-  localparam int ROW_CYCLES = DRAIN_CYCLES + PIPE_CYCLES + nck_to_cycles(
-      int'(TIMING_RESET.t_rp)
+  localparam int ROW_CYCLES = ROW_PIPE + DRAIN_CYCLES + nck_to_cycles(
+    int'(TIMING_RESET.t_rp)
   ) + nck_to_cycles(
-      int'(TIMING_RESET.t_rcd)
+    int'(TIMING_RESET.t_rcd)
   );
-  localparam int ENTRY_CYCLES = ((TURN_CYCLES > ROW_CYCLES) ? TURN_CYCLES : ROW_CYCLES) +
-                                HEAD_CYCLES;
+  localparam int ENTRY_CYCLES = ((TURN_CYCLES > ROW_CYCLES) ? TURN_CYCLES : ROW_CYCLES) + 1;
   localparam int MAINT_CYCLES = DRAIN_CYCLES + BLOCK_COVER + nck_to_cycles(
-      int'(TIMING_RESET.t_rp)
+    int'(TIMING_RESET.t_rp)
   ) + nck_to_cycles(
-      int'(TIMING_RESET.t_rfc1)
+    int'(TIMING_RESET.t_rfc1)
   );
   localparam int ABO_CYCLES = 63 + DRAIN_CYCLES + 255 + nck_to_cycles(
-      int'(TIMING_RESET.t_rp)
+    int'(TIMING_RESET.t_rp)
   ) + 4 * nck_to_cycles(
-      int'(TIMING_RESET.t_rfm)
+    int'(TIMING_RESET.t_rfm)
   );
-  localparam int unsigned SERVICE_CYCLES = (RQ_DEPTH + WQ_DEPTH) * ENTRY_CYCLES + MAINT_CYCLES +
-                                           ABO_CYCLES;
+  localparam int unsigned SERVICE_CYCLES = START_CYCLES + (RQ_DEPTH + WQ_DEPTH) * ENTRY_CYCLES +
+                                           MAINT_CYCLES + ABO_CYCLES;
 
   // Wait of every pending entry. It restarts in every cycle in which the entry
   // is throttled (activation budget, periodic quota or rotation phase), because
@@ -715,7 +729,7 @@ module hz_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                          o_row_grant.valid ##1 o_row_grant.valid |->
                                          row_bank_r != $past(
-      row_bank_r
+    row_bank_r
   ));
   a_write_idx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -14,21 +14,31 @@ module hz_sched_head
   input logic   [RQ_DEPTH-1:0] i_rq_older[RQ_DEPTH],
   input logic   [WQ_DEPTH-1:0] i_wq_older[WQ_DEPTH],
 
-  // Live starving entries (stage 1)
+  // Live starving entries (stage 1), and entries with a column command on the
+  // bus or granted
   input logic [RQ_DEPTH-1:0] i_rq_starve,
   input logic [WQ_DEPTH-1:0] i_wq_starve,
+  input logic [RQ_DEPTH-1:0] i_rq_flight,
+  input logic [WQ_DEPTH-1:0] i_wq_flight,
 
   // Head, still live and starving, and the state of its row
   output logic                     o_valid,
-  output logic                     o_is_write,
   output logic      [RQ_DEPTH-1:0] o_rq_head,
   output logic      [WQ_DEPTH-1:0] o_wq_head,
   output bank_idx_t                o_bank,
   output logic                     o_hit,
   output logic                     o_miss,
 
-  // Banks in which an entry that can be the head in the next cycle hits
-  output logic [NUM_BANKS-1:0] o_keep_bank
+  // Head of the next cycle, for the direction register
+  output logic o_next_valid,
+  output logic o_next_is_write,
+
+  // Entries that can be the head in the next cycle, the banks in which one of
+  // them hits, and the closed banks that one of them needs
+  output logic [ RQ_DEPTH-1:0] o_rq_next,
+  output logic [ WQ_DEPTH-1:0] o_wq_next,
+  output logic [NUM_BANKS-1:0] o_keep_bank,
+  output logic [NUM_BANKS-1:0] o_own_bank
 );
 
   logic      [ RQ_DEPTH-1:0] rq_pending;
@@ -41,6 +51,8 @@ module hz_sched_head
   // Row r, bit w: read r entered before write w
   logic      [ WQ_DEPTH-1:0] cross_r       [RQ_DEPTH];
 
+  logic      [ RQ_DEPTH-1:0] rq_pool;
+  logic      [ WQ_DEPTH-1:0] wq_pool;
   logic      [ RQ_DEPTH-1:0] rq_first;
   logic      [ WQ_DEPTH-1:0] wq_first;
   logic      [ RQ_DEPTH-1:0] rq_first_r;
@@ -48,11 +60,17 @@ module hz_sched_head
   logic      [ RQ_DEPTH-1:0] rq_before_w;
   logic                      read_older;
   logic                      head_write;
+  bank_idx_t                 first_bank;
 
+  logic                      keep;
   logic                      valid_r;
+  logic                      valid_nxt;
   logic                      is_write_r;
+  logic                      is_write_nxt;
   logic      [ RQ_DEPTH-1:0] rq_head_r;
+  logic      [ RQ_DEPTH-1:0] rq_head_nxt;
   logic      [ WQ_DEPTH-1:0] wq_head_r;
+  logic      [ WQ_DEPTH-1:0] wq_head_nxt;
   bank_idx_t                 bank_r;
   bank_idx_t                 bank_nxt;
 
@@ -61,12 +79,14 @@ module hz_sched_head
   logic      [ WQ_DEPTH-1:0] wq_hit;
   logic      [ WQ_DEPTH-1:0] wq_miss;
 
-  bank_idx_t                 rq_first_bank;
-  bank_idx_t                 wq_first_bank;
-  logic                      rq_first_hit;
-  logic                      wq_first_hit;
+  logic      [ RQ_DEPTH-1:0] rq_next;
+  logic      [ WQ_DEPTH-1:0] wq_next;
   logic      [NUM_BANKS-1:0] keep_bank_nxt;
+  logic      [NUM_BANKS-1:0] own_bank_nxt;
+  logic      [ RQ_DEPTH-1:0] rq_next_r;
+  logic      [ WQ_DEPTH-1:0] wq_next_r;
   logic      [NUM_BANKS-1:0] keep_bank_r;
+  logic      [NUM_BANKS-1:0] own_bank_r;
 
   // ===========================================================================
   // Order between the queues
@@ -106,14 +126,19 @@ module hz_sched_head
   end
 
   // ===========================================================================
-  // Oldest live starving entry of each queue
+  // Oldest starving entry of each queue besides the head
   // ===========================================================================
+  // The entry held as the head is left out, so the next head is ready in the
+  // cycle after the head's column grant and no cycle passes without a head.
+  assign rq_pool = i_rq_starve & ~i_rq_flight & ~rq_head_r;
+  assign wq_pool = i_wq_starve & ~i_wq_flight & ~wq_head_r;
+
   always_comb begin
     for (int i = 0; i < RQ_DEPTH; i++) begin
-      rq_first[i] = i_rq_starve[i] & ~|(i_rq_starve & i_rq_older[i]);
+      rq_first[i] = rq_pool[i] & ~|(rq_pool & i_rq_older[i]);
     end
     for (int i = 0; i < WQ_DEPTH; i++) begin
-      wq_first[i] = i_wq_starve[i] & ~|(i_wq_starve & i_wq_older[i]);
+      wq_first[i] = wq_pool[i] & ~|(wq_pool & i_wq_older[i]);
     end
   end
 
@@ -128,38 +153,6 @@ module hz_sched_head
   end
 
   // ===========================================================================
-  // Rows of the next head
-  // ===========================================================================
-  // The head of the next cycle is one of the two entries registered here. A
-  // PRE that stage 1 picked before either was the head reaches stage 2 in that
-  // cycle, so the banks in which they hit are registered beside them and stage
-  // 2 drops such a PRE.
-  always_comb begin
-    rq_first_bank = '0;
-    wq_first_bank = '0;
-    for (int i = 0; i < RQ_DEPTH; i++) begin
-      rq_first_bank = rq_first_bank | (i_rq_entry[i].bank & {BANK_W{rq_first[i]}});
-    end
-    for (int i = 0; i < WQ_DEPTH; i++) begin
-      wq_first_bank = wq_first_bank | (i_wq_entry[i].bank & {BANK_W{wq_first[i]}});
-    end
-    rq_first_hit = |(rq_first & rq_hit);
-    wq_first_hit = |(wq_first & wq_hit);
-    keep_bank_nxt = ({NUM_BANKS{rq_first_hit}} & (NUM_BANKS'(1'b1) << rq_first_bank)) |
-                    ({NUM_BANKS{wq_first_hit}} & (NUM_BANKS'(1'b1) << wq_first_bank));
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      keep_bank_r <= '0;
-    end else begin
-      keep_bank_r <= keep_bank_nxt;
-    end
-  end
-
-  assign o_keep_bank = keep_bank_r;
-
-  // ===========================================================================
   // Older of the two
   // ===========================================================================
   always_comb begin
@@ -172,12 +165,37 @@ module hz_sched_head
   assign head_write = (|wq_first_r) && (!(|rq_first_r) || !read_older);
 
   always_comb begin
-    bank_nxt = '0;
+    first_bank = '0;
     for (int i = 0; i < RQ_DEPTH; i++) begin
-      bank_nxt = bank_nxt | (i_rq_entry[i].bank & {BANK_W{rq_first_r[i] && !head_write}});
+      first_bank = first_bank | (i_rq_entry[i].bank & {BANK_W{rq_first_r[i] && !head_write}});
     end
     for (int i = 0; i < WQ_DEPTH; i++) begin
-      bank_nxt = bank_nxt | (i_wq_entry[i].bank & {BANK_W{wq_first_r[i] && head_write}});
+      first_bank = first_bank | (i_wq_entry[i].bank & {BANK_W{wq_first_r[i] && head_write}});
+    end
+  end
+
+  // ===========================================================================
+  // Head register
+  // ===========================================================================
+  // The head is kept until its column command is granted or it stops being
+  // live and starving. An older entry that starts starving later waits for it,
+  // so no head loses the rows it has opened to a takeover.
+  assign keep = valid_r && ((|(rq_head_r & i_rq_starve & ~i_rq_flight)) ||
+                            (|(wq_head_r & i_wq_starve & ~i_wq_flight)));
+
+  always_comb begin
+    if (keep) begin
+      valid_nxt    = 1'b1;
+      is_write_nxt = is_write_r;
+      rq_head_nxt  = rq_head_r;
+      wq_head_nxt  = wq_head_r;
+      bank_nxt     = bank_r;
+    end else begin
+      valid_nxt    = (|rq_first_r) || (|wq_first_r);
+      is_write_nxt = head_write;
+      rq_head_nxt  = head_write ? '0 : rq_first_r;
+      wq_head_nxt  = head_write ? wq_first_r : '0;
+      bank_nxt     = first_bank;
     end
   end
 
@@ -189,24 +207,26 @@ module hz_sched_head
       wq_head_r  <= '0;
       bank_r     <= '0;
     end else begin
-      valid_r    <= (|rq_first_r) || (|wq_first_r);
-      is_write_r <= head_write;
-      rq_head_r  <= head_write ? '0 : rq_first_r;
-      wq_head_r  <= head_write ? wq_first_r : '0;
+      valid_r    <= valid_nxt;
+      is_write_r <= is_write_nxt;
+      rq_head_r  <= rq_head_nxt;
+      wq_head_r  <= wq_head_nxt;
       bank_r     <= bank_nxt;
     end
   end
 
+  assign o_next_valid    = valid_nxt;
+  assign o_next_is_write = is_write_nxt;
+
   // ===========================================================================
   // Head as seen now
   // ===========================================================================
-  // The head is two cycles old, so it is dropped once it has been served or
-  // has stopped being live.
-  assign o_rq_head  = rq_head_r & i_rq_starve;
-  assign o_wq_head  = wq_head_r & i_wq_starve;
-  assign o_valid    = valid_r && ((|o_rq_head) || (|o_wq_head));
-  assign o_is_write = is_write_r;
-  assign o_bank     = bank_r;
+  // The head stays visible while its column command is in flight, so that
+  // the next head follows it without a gap.
+  assign o_rq_head       = rq_head_r & i_rq_starve;
+  assign o_wq_head       = wq_head_r & i_wq_starve;
+  assign o_valid         = valid_r && ((|o_rq_head) || (|o_wq_head));
+  assign o_bank          = bank_r;
 
   always_comb begin
     for (int i = 0; i < RQ_DEPTH; i++) begin
@@ -219,8 +239,59 @@ module hz_sched_head
     end
   end
 
-  assign o_hit  = |(o_rq_head & rq_hit) || |(o_wq_head & wq_hit);
-  assign o_miss = |(o_rq_head & rq_miss) || |(o_wq_head & wq_miss);
+  assign o_hit   = |(o_rq_head & rq_hit) || |(o_wq_head & wq_hit);
+  assign o_miss  = |(o_rq_head & rq_miss) || |(o_wq_head & wq_miss);
+
+  // ===========================================================================
+  // Rows of the next head
+  // ===========================================================================
+  // The head of the cycle after next is the head register's next value or one
+  // of the two entries picked here. Row commands that stage 1 picked before
+  // that entry was the head reach stage 2 in the next cycle, so the banks in
+  // which one of them hits or needs an ACT are registered here and stage 2
+  // drops a PRE or an ACT of any other entry to those banks.
+  assign rq_next = rq_head_nxt | rq_first;
+  assign wq_next = wq_head_nxt | wq_first;
+
+  always_comb begin
+    keep_bank_nxt = '0;
+    own_bank_nxt  = '0;
+    for (int i = 0; i < RQ_DEPTH; i++) begin
+      if (rq_next[i] && rq_hit[i]) begin
+        keep_bank_nxt[i_rq_entry[i].bank] = 1'b1;
+      end
+      if (rq_next[i] && !rq_hit[i] && !rq_miss[i]) begin
+        own_bank_nxt[i_rq_entry[i].bank] = 1'b1;
+      end
+    end
+    for (int i = 0; i < WQ_DEPTH; i++) begin
+      if (wq_next[i] && wq_hit[i]) begin
+        keep_bank_nxt[i_wq_entry[i].bank] = 1'b1;
+      end
+      if (wq_next[i] && !wq_hit[i] && !wq_miss[i]) begin
+        own_bank_nxt[i_wq_entry[i].bank] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rq_next_r   <= '0;
+      wq_next_r   <= '0;
+      keep_bank_r <= '0;
+      own_bank_r  <= '0;
+    end else begin
+      rq_next_r   <= rq_next;
+      wq_next_r   <= wq_next;
+      keep_bank_r <= keep_bank_nxt;
+      own_bank_r  <= own_bank_nxt;
+    end
+  end
+
+  assign o_rq_next   = rq_next_r;
+  assign o_wq_next   = wq_next_r;
+  assign o_keep_bank = keep_bank_r;
+  assign o_own_bank  = own_bank_r;
 
   // ===========================================================================
   // Assertions
@@ -236,9 +307,18 @@ module hz_sched_head
   ));
   a_head_dir :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_valid |-> (o_is_write ? (o_rq_head == '0) : (o_wq_head == '0)));
+                   o_valid |-> (is_write_r ? (o_rq_head == '0) : (o_wq_head == '0)));
   a_head_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_hit && o_miss));
+  a_head_not_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ((rq_head_r & rq_first) == '0) && ((wq_head_r & wq_first) == '0));
+  a_head_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) keep |=> (rq_head_r == $past(
+    rq_head_r
+  )) && (wq_head_r == $past(
+    wq_head_r
+  )));
 `endif
 
 endmodule

@@ -44,8 +44,11 @@ module hz_sched_select
   input logic       [NUM_RANKS-1:0] i_faw_full,
   input logic       [   RANK_W-1:0] i_last_rank,
 
-  // Banks in which an entry that can be the head of the grant cycle hits
+  // Entries that can be the head of the grant cycle, the banks in which one of
+  // them hits, and the closed banks that one of them needs
+  input logic [    DEPTH-1:0] i_next,
   input logic [NUM_BANKS-1:0] i_keep_bank,
+  input logic [NUM_BANKS-1:0] i_own_bank,
 
   // Column pick
   output logic                  o_col_valid,
@@ -103,8 +106,8 @@ module hz_sched_select
   // may follow in the next cycle. The credit that grant used up is dropped
   // here, and a reload in this cycle gives every weighted domain credit again.
   // A PRE of an entry other than the head is dropped in a bank in which the
-  // head of the grant cycle may hit, because stage 1 picked it before that
-  // entry was the head.
+  // head of the grant cycle may hit, and an ACT in a closed bank that it may
+  // need, because stage 1 picked them before that entry was the head.
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       bank_idx_t              bank;
@@ -127,7 +130,8 @@ module hz_sched_select
                  (i_row_grant.valid && i_row_grant.is_act && i_row_act[i] && (rank == row_rank) &&
                   ((bg == row_bg) || row_faw)) ||
                  (i_col_grant.valid && (bank == i_col_bank)) ||
-                 (!i_row_act[i] && !i_row_head[i] && i_keep_bank[bank]);
+                 (!i_row_act[i] && !i_row_head[i] && i_keep_bank[bank]) ||
+                 (i_row_act[i] && !i_row_head[i] && !i_next[i] && i_own_bank[bank]);
 
       credit_gone = i_col_grant.valid && i_col_last_credit && (i_entry[i].domain == i_col_domain);
       act_credit_gone = i_row_grant.valid && i_row_grant.is_act && i_row_last_credit &&
