@@ -22,7 +22,9 @@ The unit is split as follows.
    * - Module
      - Contents
    * - ``hz_sched``
-     - Glue, stage 2 merge of the two queues, grant registers
+     - Glue of the stages, direction and credit inputs, the starvation bound assertion
+   * - ``hz_sched_grant``
+     - Stage 2 of both queues, the row pick across the queues, grant registers
    * - ``hz_sched_bank``
      - Per-bank permissions for the issue cycle, in-flight masks of bus cycles t and t+1, the
        four-activate window
@@ -102,6 +104,9 @@ direction, or when the head (section 7) is a miss in that bank and activations a
 head then masks the column candidates of its bank, so the two slots of one cycle never meet on a
 bank. Other starving entries follow the row-hit-first rule like any entry, so two starving misses to
 different rows can never precharge each other's row in turn.
+
+Stage 2 drops a PRE or an ACT of these candidates that would close the row or take the closed bank
+of an entry that can be the head in the grant cycle (section 7.1).
 
 A column command carries auto-precharge (RDA, WRA) when no other pending entry of either queue hits
 the bank in the stage 1 cycle. A hit whose own column command is on the bus or granted is not

@@ -28,6 +28,7 @@ rtl/hz_sched_bank.sv
 rtl/hz_sched_dir.sv
 rtl/hz_sched_credit.sv
 rtl/hz_sched_head.sv
+rtl/hz_sched_grant.sv
 rtl/hz_sched.sv
 rtl/hz_dfi_if_issue.sv
 rtl/hz_dfi_if_wrpath.sv

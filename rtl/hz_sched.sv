@@ -46,13 +46,10 @@ module hz_sched
 
   typedef logic [ENTRY_IDX_W-1:0] entry_idx_t;
 
-  localparam int RQ_W = RQ_IDX_W;
   localparam int WQ_W = WQ_IDX_W;
-  localparam int ROW_CLASS_W = 2;
 
   // Stage 1
   logic                         write_mode;
-  logic                         s1_write_mode_r;
   logic       [NUM_DOMAINS-1:0] dom_credit;
   logic       [NUM_DOMAINS-1:0] dom_credit_last;
   logic       [NUM_DOMAINS-1:0] dom_weight_ok;
@@ -94,7 +91,7 @@ module hz_sched
   logic       [NUM_DOMAINS-1:0] wr_dom_live;
   logic       [NUM_DOMAINS-1:0] wr_dom_row_live;
 
-  // Oldest starving entry
+  // Head
   logic                         head_valid;
   logic       [   RQ_DEPTH-1:0] rq_head;
   logic       [   WQ_DEPTH-1:0] wq_head;
@@ -131,47 +128,13 @@ module hz_sched
   logic       [   WQ_DEPTH-1:0] wq_weight_ok;
   logic       [   WQ_DEPTH-1:0] wq_act_credit;
 
-  // Stage 2
-  logic                         rd_col_valid;
-  logic       [       RQ_W-1:0] rd_col_index;
-  logic                         rd_col_auto_pre;
-  bank_idx_t                    rd_col_bank;
-  domain_t                      rd_col_domain;
-  logic                         rd_row_valid;
-  logic       [ROW_CLASS_W-1:0] rd_row_class;
-  logic       [       RQ_W-1:0] rd_row_index;
-  logic                         rd_row_act;
-  bank_idx_t                    rd_row_bank;
-  domain_t                      rd_row_domain;
-  logic                         wr_col_valid;
-  logic       [       WQ_W-1:0] wr_col_index;
-  logic                         wr_col_auto_pre;
-  bank_idx_t                    wr_col_bank;
-  domain_t                      wr_col_domain;
-  logic                         wr_row_valid;
-  logic       [ROW_CLASS_W-1:0] wr_row_class;
-  logic       [       WQ_W-1:0] wr_row_index;
-  logic                         wr_row_act;
-  bank_idx_t                    wr_row_bank;
-  domain_t                      wr_row_domain;
-  logic                         row_pick_write;
-
   // Grants
-  col_grant_t                   col_grant_r;
-  col_grant_t                   col_grant_nxt;
-  row_grant_t                   row_grant_r;
-  row_grant_t                   row_grant_nxt;
-  bank_idx_t                    col_bank_r;
-  bank_idx_t                    col_bank_nxt;
-  domain_t                      col_domain_r;
-  domain_t                      col_domain_nxt;
-  bank_idx_t                    row_bank_r;
-  bank_idx_t                    row_bank_nxt;
-  domain_t                      row_domain_r;
-  domain_t                      row_domain_nxt;
-  logic       [     RANK_W-1:0] last_rank_r;
-  logic                         col_last_credit;
-  logic                         row_last_credit;
+  col_grant_t                   col_grant;
+  row_grant_t                   row_grant;
+  bank_idx_t                    col_bank;
+  domain_t                      col_domain;
+  bank_idx_t                    row_bank;
+  domain_t                      row_domain;
 
   // ===========================================================================
   // Direction and share credit
@@ -250,8 +213,8 @@ module hz_sched
     .i_rst_n         (i_rst_n),
     .i_dom_cfg       (i_dom_cfg),
     .i_interval_start(i_interval_start),
-    .i_charge_valid  (col_grant_r.valid),
-    .i_charge_domain (col_domain_r),
+    .i_charge_valid  (col_grant.valid),
+    .i_charge_domain (col_domain),
     .i_dom_live      (write_mode ? wr_dom_live : rd_dom_live),
     .o_credit        (dom_credit),
     .o_credit_last   (dom_credit_last),
@@ -264,8 +227,8 @@ module hz_sched
     .i_rst_n         (i_rst_n),
     .i_dom_cfg       (i_dom_cfg),
     .i_interval_start(i_interval_start),
-    .i_charge_valid  (row_grant_r.valid && row_grant_r.is_act),
-    .i_charge_domain (row_domain_r),
+    .i_charge_valid  (row_grant.valid && row_grant.is_act),
+    .i_charge_domain (row_domain),
     .i_dom_live      (dom_row_live),
     .o_credit        (dom_act_credit),
     .o_credit_last   (dom_act_credit_last),
@@ -292,13 +255,13 @@ module hz_sched
     bus_col = i_issued0.slot.valid && i_issued0.from_queue && is_col_cmd(i_issued0.slot.cmd);
     for (int i = 0; i < RQ_DEPTH; i++) begin
       rq_flight[i] = (bus_col && !i_issued0.is_write && (i_issued0.entry == entry_idx_t'(i))) ||
-                     (col_grant_r.valid && !col_grant_r.is_write &&
-                      (col_grant_r.entry == entry_idx_t'(i)));
+                     (col_grant.valid && !col_grant.is_write &&
+                      (col_grant.entry == entry_idx_t'(i)));
     end
     for (int i = 0; i < WQ_DEPTH; i++) begin
       wq_flight[i] = (bus_col && i_issued0.is_write && (i_issued0.entry == entry_idx_t'(i))) ||
-                     (col_grant_r.valid && col_grant_r.is_write &&
-                      (col_grant_r.entry == entry_idx_t'(i)));
+                     (col_grant.valid && col_grant.is_write &&
+                      (col_grant.entry == entry_idx_t'(i)));
     end
   end
 
@@ -314,10 +277,10 @@ module hz_sched
     .i_bank_block    (i_bank_block),
     .i_issued0       (i_issued0),
     .i_issued1       (i_issued1),
-    .i_col_grant     (col_grant_r),
-    .i_col_grant_bank(col_bank_r),
-    .i_row_grant     (row_grant_r),
-    .i_row_grant_bank(row_bank_r),
+    .i_col_grant     (col_grant),
+    .i_col_grant_bank(col_bank),
+    .i_row_grant     (row_grant),
+    .i_row_grant_bank(row_bank),
     .i_rd_hit        (rd_bank_hit),
     .i_rd_hit_multi  (rd_bank_hit_multi),
     .i_wr_hit        (wr_bank_hit),
@@ -420,191 +383,61 @@ module hz_sched
     .o_act_credit    (wq_act_credit)
   );
 
-  // The column candidates of one stage 1 snapshot are all of one direction
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s1_write_mode_r <= 1'b0;
-    end else begin
-      s1_write_mode_r <= write_mode;
-    end
-  end
-
   // ===========================================================================
-  // Stage 2
+  // Stage 2 and grant registers
   // ===========================================================================
-  assign col_last_credit = dom_credit_last[col_domain_r];
-  assign row_last_credit = dom_act_credit_last[row_domain_r];
-
-  hz_sched_select #(
-    .DEPTH   (RQ_DEPTH),
-    .IS_WRITE(1'b0)
-  ) u_rd_select (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_entry          (i_rq_entry),
-    .i_older          (i_rq_older),
-    .i_col_cand       (rq_col_cand),
-    .i_col_head       (rq_col_head),
-    .i_col_starve     (rq_col_starve),
-    .i_auto_pre       (rq_auto_pre),
-    .i_row_cand       (rq_row_cand),
-    .i_row_act        (rq_row_act),
-    .i_row_head       (rq_row_head),
-    .i_row_starve     (rq_row_starve),
-    .i_credit         (rq_credit),
-    .i_weight_ok      (rq_weight_ok),
-    .i_act_credit     (rq_act_credit),
-    .i_reload         (credit_reload),
-    .i_act_reload     (act_reload),
-    .i_act_busy       (act_busy_r),
-    .i_col_grant      (col_grant_r),
-    .i_col_bank       (col_bank_r),
-    .i_col_domain     (col_domain_r),
-    .i_col_last_credit(col_last_credit),
-    .i_row_grant      (row_grant_r),
-    .i_row_bank       (row_bank_r),
-    .i_row_domain     (row_domain_r),
-    .i_row_last_credit(row_last_credit),
-    .i_faw_full       (faw_full),
-    .i_last_rank      (last_rank_r),
-    .i_next           (rq_next),
-    .i_keep_bank      (head_keep_bank),
-    .i_own_bank       (head_own_bank),
-    .o_col_valid      (rd_col_valid),
-    .o_col_index      (rd_col_index),
-    .o_col_auto_pre   (rd_col_auto_pre),
-    .o_col_bank       (rd_col_bank),
-    .o_col_domain     (rd_col_domain),
-    .o_row_valid      (rd_row_valid),
-    .o_row_class      (rd_row_class),
-    .o_row_index      (rd_row_index),
-    .o_row_act        (rd_row_act),
-    .o_row_bank       (rd_row_bank),
-    .o_row_domain     (rd_row_domain)
+  hz_sched_grant u_grant (
+    .i_clk                (i_clk),
+    .i_rst_n              (i_rst_n),
+    .i_enable             (i_ctrl.enable),
+    .i_maint_reserve      (i_maint_reserve),
+    .i_write_mode         (write_mode),
+    .i_rq_entry           (i_rq_entry),
+    .i_wq_entry           (i_wq_entry),
+    .i_rq_older           (i_rq_older),
+    .i_wq_older           (i_wq_older),
+    .i_rq_col_cand        (rq_col_cand),
+    .i_rq_col_head        (rq_col_head),
+    .i_rq_col_starve      (rq_col_starve),
+    .i_rq_auto_pre        (rq_auto_pre),
+    .i_rq_row_cand        (rq_row_cand),
+    .i_rq_row_act         (rq_row_act),
+    .i_rq_row_head        (rq_row_head),
+    .i_rq_row_starve      (rq_row_starve),
+    .i_rq_credit          (rq_credit),
+    .i_rq_weight_ok       (rq_weight_ok),
+    .i_rq_act_credit      (rq_act_credit),
+    .i_wq_col_cand        (wq_col_cand),
+    .i_wq_col_head        (wq_col_head),
+    .i_wq_col_starve      (wq_col_starve),
+    .i_wq_auto_pre        (wq_auto_pre),
+    .i_wq_row_cand        (wq_row_cand),
+    .i_wq_row_act         (wq_row_act),
+    .i_wq_row_head        (wq_row_head),
+    .i_wq_row_starve      (wq_row_starve),
+    .i_wq_credit          (wq_credit),
+    .i_wq_weight_ok       (wq_weight_ok),
+    .i_wq_act_credit      (wq_act_credit),
+    .i_reload             (credit_reload),
+    .i_act_reload         (act_reload),
+    .i_act_busy           (act_busy_r),
+    .i_dom_credit_last    (dom_credit_last),
+    .i_dom_act_credit_last(dom_act_credit_last),
+    .i_faw_full           (faw_full),
+    .i_rq_next            (rq_next),
+    .i_wq_next            (wq_next),
+    .i_keep_bank          (head_keep_bank),
+    .i_own_bank           (head_own_bank),
+    .o_col_grant          (col_grant),
+    .o_col_bank           (col_bank),
+    .o_col_domain         (col_domain),
+    .o_row_grant          (row_grant),
+    .o_row_bank           (row_bank),
+    .o_row_domain         (row_domain)
   );
 
-  hz_sched_select #(
-    .DEPTH   (WQ_DEPTH),
-    .IS_WRITE(1'b1)
-  ) u_wr_select (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_entry          (i_wq_entry),
-    .i_older          (i_wq_older),
-    .i_col_cand       (wq_col_cand),
-    .i_col_head       (wq_col_head),
-    .i_col_starve     (wq_col_starve),
-    .i_auto_pre       (wq_auto_pre),
-    .i_row_cand       (wq_row_cand),
-    .i_row_act        (wq_row_act),
-    .i_row_head       (wq_row_head),
-    .i_row_starve     (wq_row_starve),
-    .i_credit         (wq_credit),
-    .i_weight_ok      (wq_weight_ok),
-    .i_act_credit     (wq_act_credit),
-    .i_reload         (credit_reload),
-    .i_act_reload     (act_reload),
-    .i_act_busy       (act_busy_r),
-    .i_col_grant      (col_grant_r),
-    .i_col_bank       (col_bank_r),
-    .i_col_domain     (col_domain_r),
-    .i_col_last_credit(col_last_credit),
-    .i_row_grant      (row_grant_r),
-    .i_row_bank       (row_bank_r),
-    .i_row_domain     (row_domain_r),
-    .i_row_last_credit(row_last_credit),
-    .i_faw_full       (faw_full),
-    .i_last_rank      (last_rank_r),
-    .i_next           (wq_next),
-    .i_keep_bank      (head_keep_bank),
-    .i_own_bank       (head_own_bank),
-    .o_col_valid      (wr_col_valid),
-    .o_col_index      (wr_col_index),
-    .o_col_auto_pre   (wr_col_auto_pre),
-    .o_col_bank       (wr_col_bank),
-    .o_col_domain     (wr_col_domain),
-    .o_row_valid      (wr_row_valid),
-    .o_row_class      (wr_row_class),
-    .o_row_index      (wr_row_index),
-    .o_row_act        (wr_row_act),
-    .o_row_bank       (wr_row_bank),
-    .o_row_domain     (wr_row_domain)
-  );
-
-  // Row pick across the queues: higher class first, then the current direction
-  assign row_pick_write = wr_row_valid &&
-                          (!rd_row_valid || (wr_row_class < rd_row_class) ||
-                           ((wr_row_class == rd_row_class) && write_mode));
-
-  always_comb begin
-    col_grant_nxt  = '0;
-    col_bank_nxt   = col_bank_r;
-    col_domain_nxt = col_domain_r;
-    if (s1_write_mode_r) begin
-      col_grant_nxt.valid    = i_ctrl.enable && wr_col_valid;
-      col_grant_nxt.is_write = 1'b1;
-      col_grant_nxt.entry    = ENTRY_IDX_W'(wr_col_index);
-      col_grant_nxt.auto_pre = wr_col_auto_pre;
-      col_bank_nxt           = wr_col_bank;
-      col_domain_nxt         = wr_col_domain;
-    end else begin
-      col_grant_nxt.valid    = i_ctrl.enable && rd_col_valid;
-      col_grant_nxt.is_write = 1'b0;
-      col_grant_nxt.entry    = rd_col_index;
-      col_grant_nxt.auto_pre = rd_col_auto_pre;
-      col_bank_nxt           = rd_col_bank;
-      col_domain_nxt         = rd_col_domain;
-    end
-  end
-
-  always_comb begin
-    row_grant_nxt  = '0;
-    row_bank_nxt   = row_bank_r;
-    row_domain_nxt = row_domain_r;
-    if (row_pick_write) begin
-      row_grant_nxt.valid    = i_ctrl.enable && !i_maint_reserve;
-      row_grant_nxt.is_act   = wr_row_act;
-      row_grant_nxt.is_write = 1'b1;
-      row_grant_nxt.entry    = ENTRY_IDX_W'(wr_row_index);
-      row_bank_nxt           = wr_row_bank;
-      row_domain_nxt         = wr_row_domain;
-    end else begin
-      row_grant_nxt.valid    = i_ctrl.enable && !i_maint_reserve && rd_row_valid;
-      row_grant_nxt.is_act   = rd_row_act;
-      row_grant_nxt.is_write = 1'b0;
-      row_grant_nxt.entry    = rd_row_index;
-      row_bank_nxt           = rd_row_bank;
-      row_domain_nxt         = rd_row_domain;
-    end
-  end
-
-  // ===========================================================================
-  // Grant registers
-  // ===========================================================================
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      col_grant_r  <= '0;
-      row_grant_r  <= '0;
-      col_bank_r   <= '0;
-      col_domain_r <= '0;
-      row_bank_r   <= '0;
-      row_domain_r <= '0;
-      last_rank_r  <= '0;
-    end else begin
-      col_grant_r  <= col_grant_nxt;
-      row_grant_r  <= row_grant_nxt;
-      col_bank_r   <= col_bank_nxt;
-      col_domain_r <= col_domain_nxt;
-      row_bank_r   <= row_bank_nxt;
-      row_domain_r <= row_domain_nxt;
-      if (col_grant_r.valid) begin
-        last_rank_r <= col_bank_r[BANK_W-1-:RANK_W];
-      end
-    end
-  end
-
-  assign o_col_grant  = col_grant_r;
-  assign o_row_grant  = row_grant_r;
+  assign o_col_grant  = col_grant;
+  assign o_row_grant  = row_grant;
   assign o_write_mode = write_mode;
 
   // ===========================================================================
@@ -724,12 +557,12 @@ module hz_sched
   a_slots_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                          o_col_grant.valid && o_row_grant.valid |->
-                                         col_bank_r != row_bank_r);
+                                         col_bank != row_bank);
   a_row_after_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                          o_row_grant.valid ##1 o_row_grant.valid |->
-                                         row_bank_r != $past(
-    row_bank_r
+                                         row_bank != $past(
+    row_bank
   ));
   a_write_idx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
