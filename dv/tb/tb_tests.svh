@@ -1893,6 +1893,8 @@ endtask
 `include "tb_tests_maint.svh"
 `include "tb_tests_prd.svh"
 `include "tb_tests_mix.svh"
+`include "tb_tests_dep.svh"
+`include "tb_tests_head.svh"
 
 // =============================================================================
 // Dispatch
@@ -1927,6 +1929,8 @@ task automatic run_test(string name);
       if (!handled) run_maint_test(name, handled);
       if (!handled) run_prd_test(name, handled);
       if (!handled) run_mix_test(name, handled);
+      if (!handled) run_dep_test(name, handled);
+      if (!handled) run_head_test(name, handled);
       if (!handled) test_error($sformatf("unknown test %s", name));
     end
   endcase
