@@ -258,23 +258,35 @@ time and the head are not affected. When a solo turn starts, the pending writes 
 its write cap are recorded as the turn's set, and the turn lasts until none of them is live and no
 urgent write is live. The cap and the low watermark do not extend it, so the writes that a domain
 refills during the turn wait for the next one. A solo turn in which the write count reaches
-``ctrl.wq_high`` continues as a watermark turn and starts no gap.
+``ctrl.wq_high`` continues as a watermark turn and starts no gap. A solo turn that ends while writes
+of its set are still pending, because they were stuck or the head took the direction, starts no gap
+either, so those writes can start the next turn as soon as the debt allows.
 
-A domain at its write cap also pays for the time of its solo turns. Every cycle of a solo turn adds
-the sum of the weights of the domains with a live read or write to a debt, and every cycle outside a
-solo turn pays back the sum of the weights of the domains that were at their cap with a live write
-when the last one started. The cap trigger waits until the debt is paid as well as for the gap, so
-for every cycle of its solo turns a domain of weight w waits at least W / w cycles, where W is the
-live weight. A turn of 30 cycles by one domain of weight 1 beside three readers of weight 1 is paid
-in 120 cycles, inside the gap. Beside three readers of weight 8 it is paid in about 750 cycles. The
-urgent trigger waits only for the gap, and a set whose domains all have weight 0 adds no debt.
+A domain at its write cap also pays for the time of its solo turns. Every charged cycle of a solo
+turn adds the sum of the weights of the domains with a live read or write to a debt, and every cycle
+outside a solo turn pays back the sum of the weights of the domains that were at their cap with a
+live write when the last one started. The cap trigger waits until the debt is paid as well as for
+the gap, so for every charged cycle of its solo turns a domain of weight w waits at least W / w
+cycles, where W is the live weight. A turn of 30 cycles by one domain of weight 1 beside three
+readers of weight 1 is paid in 120 cycles, inside the gap. Beside three readers of weight 8 it is
+paid in about 750 cycles. The urgent trigger waits only for the gap, and a set whose domains all
+have weight 0 adds no debt.
+
+A cycle is charged unless the turn has served none of the writes of its set for ``STALL_LIMIT`` (2 x
+``MODE_HOLD``, 32 cycles), counted from the start of the turn or from its last served write. A write
+is held that long by a refresh or an RFM of its rank, whose time the domain did not cause (tRFC1,
+tRFCsb and tRFM are 104, 46 and 123 cycles at the reset timing), while the bank rules in the way of
+one write add up to less (tRAS, tRP and tRCD are 12, 6 and 6 cycles). Such a stall still holds the
+direction, because the writes stay live. Charging it would push the next turn out by W / w times
+tRFC1, about 400 cycles for W / w = 4. The charge resumes with the next write that the turn serves.
 
 A domain that keeps itself at its write cap therefore takes at most one turn from the others every
-256 cycles, or every time its debt is paid if that is longer. When the debt is paid inside the gap,
-each of its writes is served within the rest of one turn, the gap and the next turn, unless a block
-or the head intervenes. Ending the turn as soon as the domain falls below its cap would serve only
-part of its writes and leave the rest for one or two further gaps. The starvation bound of section 7
-is not changed, because the head still sets the direction over a solo turn.
+256 cycles, or every time its debt is paid if that is longer, after each turn that served its set.
+When the debt is paid inside the gap, each of its writes is served within the rest of one turn, the
+gap and the next turn, unless a block or the head intervenes. Ending the turn as soon as the domain
+falls below its cap would serve only part of its writes and leave the rest for one or two further
+gaps. The starvation bound of section 7 is not changed, because the head still sets the direction
+over a solo turn.
 
 6 Shares
 ========

@@ -38,6 +38,9 @@ module hz_sched_dir
   // Read time after a write turn that only a write cap or an urgent write
   // started, before either may start another
   localparam int TRIGGER_GAP = 16 * MODE_HOLD;
+  // A solo turn that serves none of its writes for this long waits on a refresh
+  // or an RFM of their rank, and the rest of that wait is not charged as debt
+  localparam int STALL_LIMIT = 2 * MODE_HOLD;
 
   localparam int HOLD_W = $clog2(MODE_HOLD);
   localparam int GAP_W = $clog2(TRIGGER_GAP);
@@ -45,6 +48,7 @@ module hz_sched_dir
   localparam int SUM_W = WEIGHT_W + $clog2(NUM_DOMAINS);
   // The debt saturates after a solo turn of 4096 cycles at full live weight
   localparam int DEBT_W = SUM_W + 12;
+  localparam int STALL_W = $clog2(STALL_LIMIT + 1);
 
   typedef enum logic {
     DIR_READ  = 1'b0,
@@ -86,6 +90,11 @@ module hz_sched_dir
   logic [   WQ_DEPTH-1:0] turn_set_nxt;
   logic                   turn_live_r;
   logic                   solo_done;
+  logic                   turn_left;
+  logic                   turn_served;
+  logic [    STALL_W-1:0] stall_r;
+  logic [    STALL_W-1:0] stall_nxt;
+  logic                   stall_full;
   logic [NUM_DOMAINS-1:0] turn_dom_r;
   logic [NUM_DOMAINS-1:0] turn_dom_nxt;
   logic [      SUM_W-1:0] live_weight;
@@ -227,10 +236,15 @@ module hz_sched_dir
     if ((dir_r == DIR_WRITE) && (dir_nxt == DIR_WRITE) && (wr_count_r >= i_ctrl.wq_high)) begin
       solo_nxt = 1'b0;
     end
-    if (i_ctrl.enable && (dir_r == DIR_WRITE) && (dir_nxt == DIR_READ) && solo_r) begin
+    if (i_ctrl.enable && (dir_r == DIR_WRITE) && (dir_nxt == DIR_READ) && solo_r && !turn_left) begin
       gap_nxt = GAP_W'(TRIGGER_GAP - 1);
     end
   end
+
+  // A solo turn that ends with writes of its set still queued lost them to a
+  // block or to the head. Those writes start the next turn once the debt is
+  // paid, because a gap would add a whole TRIGGER_GAP to their wait.
+  assign turn_left = |turn_set_r;
 
   // Writes queued by the domains at their cap when a solo turn starts
   always_comb begin
@@ -268,6 +282,19 @@ module hz_sched_dir
     end
   end
 
+  // Cycles since the turn last served a write of its set
+  assign turn_served = |(turn_set_r & ~i_wq_pending);
+  assign stall_full  = (int'(stall_r) == STALL_LIMIT);
+
+  always_comb begin
+    stall_nxt = '0;
+    if ((dir_r == DIR_WRITE) && solo_r && !turn_served && !stall_full) begin
+      stall_nxt = stall_r + 1'b1;
+    end else if ((dir_r == DIR_WRITE) && solo_r && !turn_served) begin
+      stall_nxt = stall_r;
+    end
+  end
+
   always_comb begin
     debt_sum  = (DEBT_W + 1)'(debt_r) + (DEBT_W + 1)'(live_weight_r);
     debt_nxt  = debt_r;
@@ -275,8 +302,10 @@ module hz_sched_dir
     if (!i_ctrl.enable) begin
       debt_nxt = '0;
     end else if ((dir_r == DIR_WRITE) && solo_r) begin
+      if ((turn_weight != '0) && !stall_full) begin
+        debt_nxt = debt_sum[DEBT_W] ? '1 : debt_sum[DEBT_W-1:0];
+      end
       if (turn_weight != '0) begin
-        debt_nxt  = debt_sum[DEBT_W] ? '1 : debt_sum[DEBT_W-1:0];
         repay_nxt = turn_weight;
       end
     end else if (debt_r > DEBT_W'(repay_r)) begin
@@ -296,6 +325,7 @@ module hz_sched_dir
       turn_set_r    <= '0;
       turn_live_r   <= 1'b0;
       turn_dom_r    <= '0;
+      stall_r       <= '0;
       live_weight_r <= '0;
       dom_live_r    <= '0;
       repay_r       <= '0;
@@ -309,6 +339,7 @@ module hz_sched_dir
       turn_set_r    <= turn_set_nxt;
       turn_live_r   <= |(turn_set_r & i_wq_live);
       turn_dom_r    <= turn_dom_nxt;
+      stall_r       <= stall_nxt;
       live_weight_r <= live_weight;
       dom_live_r    <= i_rd_dom_live | i_wr_dom_live;
       repay_r       <= repay_nxt;
@@ -344,6 +375,11 @@ module hz_sched_dir
   a_debt_repaid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (debt_r != '0) && !((dir_r == DIR_WRITE) && solo_r) |-> (repay_r != '0));
+  a_stall_solo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !((dir_r == DIR_WRITE) && solo_r) |=> (stall_r == '0));
+  a_stall_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(stall_r) <= STALL_LIMIT);
   a_count_max :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(wr_count_r) <= WQ_DEPTH);
 `endif
