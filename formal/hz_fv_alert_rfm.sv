@@ -78,6 +78,7 @@ module hz_fv_alert_rfm
                                   NCK_PER_CYCLE - 1) / NCK_PER_CYCLE;
   localparam int RP_CYCLES = (int'(TIMING_FV.t_rp) + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE;
   localparam int RFC_CYCLES = (int'(TIMING_FV.t_rfc1) + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE;
+  localparam int RFCSB_CYCLES = (int'(TIMING_FV.t_rfcsb) + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE;
   localparam int BOUND_BASE = SYNC_CYCLES + BLOCK_CYCLES + DRAIN_CYCLES + RP_CYCLES + MARGIN_CYCLES;
   localparam int STOP_MAX = 7;
   localparam int MON_W = 6;
@@ -592,6 +593,95 @@ module hz_fv_alert_rfm
   end
 
   // ===========================================================================
+  // Corner cases of the ALERT bound
+  // ===========================================================================
+  // A refresh is in progress from its command until tRFC1 or tRFCsb has
+  // passed. A write drains from its column command for the drain time. A
+  // turnaround is a column of the other direction than the last one on the
+  // bus, granted or picked but not yet on the bus.
+  logic [WINDOW_W-1:0] refab_left_r;
+  logic [WINDOW_W-1:0] refsb_left_r;
+  logic [WINDOW_W-1:0] drain_left_r;
+  logic                last_col_write_r;
+  logic                rfm_seen_r;
+  logic                refab_on_bus;
+  logic                refsb_on_bus;
+  logic                refab_busy;
+  logic                refsb_busy;
+  logic                drain_busy;
+  logic                turn_to_read;
+  logic                turn_to_write;
+  logic                burst_open;
+  logic                second_fall;
+
+  assign refab_on_bus = issued1_r.slot.valid && (issued1_r.slot.cmd == CMD_REFAB);
+  assign refsb_on_bus = issued1_r.slot.valid && (issued1_r.slot.cmd == CMD_REFSB);
+  assign refab_busy = refab_on_bus || (refab_left_r != '0);
+  assign refsb_busy = refsb_on_bus || (refsb_left_r != '0);
+  assign drain_busy = (bus_col && bus_col_write) || (drain_left_r != '0);
+  assign turn_to_read = last_col_write_r &&
+      ((grant_col_valid_r && !grant_col_write_r) || (s1_col_valid_r && !s1_col_write_r));
+  assign turn_to_write = !last_col_write_r &&
+      ((grant_col_valid_r && grant_col_write_r) || (s1_col_valid_r && s1_col_write_r));
+  assign burst_open = episode_active && (!rfm_seen_r || (rfm_busy != '0));
+  assign second_fall = i_rst_n && init_done_r && alert_fall && burst_open;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refab_left_r     <= '0;
+      refsb_left_r     <= '0;
+      drain_left_r     <= '0;
+      last_col_write_r <= 1'b0;
+      rfm_seen_r       <= 1'b0;
+    end else begin
+      if (refab_on_bus) begin
+        refab_left_r <= WINDOW_W'(RFC_CYCLES - 1);
+      end else if (refab_left_r != '0) begin
+        refab_left_r <= refab_left_r - 1'b1;
+      end
+      if (refsb_on_bus) begin
+        refsb_left_r <= WINDOW_W'(RFCSB_CYCLES - 1);
+      end else if (refsb_left_r != '0) begin
+        refsb_left_r <= refsb_left_r - 1'b1;
+      end
+      if (bus_col && bus_col_write) begin
+        drain_left_r <= WINDOW_W'(DRAIN_CYCLES - 1);
+      end else if (drain_left_r != '0) begin
+        drain_left_r <= drain_left_r - 1'b1;
+      end
+      if (bus_col) begin
+        last_col_write_r <= bus_col_write;
+      end
+      if (!episode_active) begin
+        rfm_seen_r <= 1'b0;
+      end else if (rfm_on_bus) begin
+        rfm_seen_r <= 1'b1;
+      end
+    end
+  end
+
+  // Corner found by the ALERT that is waiting for its first RFMab
+  logic refab_alert_r;
+  logic refsb_alert_r;
+  logic turn_alert_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refab_alert_r <= 1'b0;
+      refsb_alert_r <= 1'b0;
+      turn_alert_r  <= 1'b0;
+    end else if (arm_any && !any_active_r) begin
+      refab_alert_r <= refab_busy;
+      refsb_alert_r <= refsb_busy;
+      turn_alert_r  <= drain_busy && (turn_to_read || turn_to_write);
+    end else if (rfm_on_bus) begin
+      refab_alert_r <= 1'b0;
+      refsb_alert_r <= 1'b0;
+      turn_alert_r  <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
   always_ff @(posedge i_clk) begin
@@ -614,6 +704,15 @@ module hz_fv_alert_rfm
       c_quiet_rfm : cover (quiet_active_r && rfm_on_bus && (quiet_count_r == bound - 1'b1));
       c_any_rfm : cover (any_active_r && rfm_on_bus && !quiet_active_r);
       c_last_act : cover (stop_active_r && (stop_count_r == stop_cycles - 2'd2) && act_on_bus);
+      c_alert_refab : cover (arm_any && refab_busy);
+      c_alert_refsb : cover (arm_any && refsb_busy);
+      c_alert_second_stop : cover (second_fall && !rfm_seen_r);
+      c_alert_second_burst : cover (second_fall && rfm_seen_r);
+      c_alert_turn_read : cover (arm_any && drain_busy && turn_to_read);
+      c_alert_turn_write : cover (arm_any && drain_busy && turn_to_write);
+      c_refab_rfm : cover (any_active_r && refab_alert_r && rfm_on_bus);
+      c_refsb_rfm : cover (any_active_r && refsb_alert_r && rfm_on_bus);
+      c_turn_rfm : cover (any_active_r && turn_alert_r && rfm_on_bus);
     end
   end
 
