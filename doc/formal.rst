@@ -445,6 +445,42 @@ Engine                                    Bound  State when stopped             
 S4 with three entries is therefore not decided at any bound. Its worst case is at least 40
 cycles, above the 33 cycles of the service bound.
 
+4.3 ALERT corner cases
+----------------------
+
+``alert_rfm:cover`` reaches the corner cases of the ALERT bound within the 40 cycles of
+``alert_rfm:bmc_free``, so F1 to F3 are checked on traces that contain them. The harness tracks a
+REFab from its command for tRFC1 (6 cycles), a REFsb for tRFCsb (3 cycles) and a write from its
+column command for the drain time (4 cycles). A turnaround is a column command of the other
+direction than the last one on the bus, picked or granted by the stand-in but not yet on the bus.
+The following table gives the cover points and the step at which each was reached. A step counts
+cycles from reset.
+
+========================  ==================================================================  ====
+Cover point               Reached when                                                        Step
+========================  ==================================================================  ====
+``c_alert_refab``         an ALERT_n fall that finds no episode while a REFab is in progress  18
+``c_refab_rfm``           the first RFMab after that fall                                     28
+``c_alert_refsb``         an ALERT_n fall that finds no episode while a REFsb is in progress  18
+``c_refsb_rfm``           the first RFMab after that fall                                     29
+``c_alert_second_stop``   a second ALERT_n fall in an episode before its first RFMab          9
+``c_alert_second_burst``  a second ALERT_n fall after the first RFMab of the episode, while   16
+                          RFMs are still owed or inside tRFM
+``c_alert_turn_read``     an ALERT_n fall that finds no episode with a write draining and a   15
+                          read behind it
+``c_alert_turn_write``    an ALERT_n fall that finds no episode with a write draining, a      14
+                          read as the last column on the bus and a write behind it
+``c_turn_rfm``            the first RFMab after a fall with a write draining across a         22
+                          turnaround
+``c_quiet_rfm``           an RFMab one cycle inside the F1 bound                              23
+``c_any_rfm``             an RFMab after an ALERT that found maintenance under way            18
+``c_last_act``            the last ACT that the RTL lets through after an ALERT               14
+========================  ==================================================================  ====
+
+F1 and F2 start their wait only at a fall that finds no episode. A second fall in an episode is
+therefore checked only by F3 (no ACT from the queues until the episode is over) and has no bound
+of its own in these proofs.
+
 5 Simulation of the properties
 ==============================
 
