@@ -5,8 +5,9 @@
 module hz_fv_sched
   import hz_pkg::*;
 #(
-    parameter int WAIT_BOUND = 60,    // cooperative cycles a starving entry may wait for its column
+    parameter int WAIT_BOUND = 0,     // S4 bound in cooperative cycles, 0 takes the service bound
     parameter bit WAIT_CHECK = 1'b1,
+    parameter bit WAIT_REACH = 1'b0,  // the only cover is a wait one cycle short of the bound
     parameter int MODE_HOLD  = 4,
     parameter int RQ_SLOTS   = 3,     // live read entries, 1 to 3
     parameter int WQ_SLOTS   = 2,     // live write entries, 1 or 2
@@ -57,7 +58,17 @@ module hz_fv_sched
   localparam int         SLOTS      = RQ_SLOTS + WQ_SLOTS;
   localparam int         STARVE_MAX = (STARVE_0 > STARVE_1) ? STARVE_0 : STARVE_1;
   localparam int         AGE_W      = $clog2(STARVE_MAX + 1);
-  localparam int         WAIT_W     = $clog2(WAIT_BOUND + 1);
+
+  // Service bound of the scheduler specification with every DRAM rule at 0
+  // cycles, because the wait counts only cycles in which every bank is ready
+  localparam int TURN_CYCLES  = MODE_HOLD + 4;
+  localparam int ROW_CYCLES   = 4;
+  localparam int HEAD_CYCLES  = 3;
+  localparam int ENTRY_CYCLES = ((TURN_CYCLES > ROW_CYCLES) ? TURN_CYCLES : ROW_CYCLES) +
+                                HEAD_CYCLES;
+  localparam int SERVICE_CYCLES = SLOTS * ENTRY_CYCLES;
+  localparam int WAIT_LIMIT = (WAIT_BOUND > 0) ? WAIT_BOUND : SERVICE_CYCLES;
+  localparam int WAIT_W = $clog2(WAIT_LIMIT + 1);
   localparam int         WAIT_COVER = 8;
   localparam logic [1:0] BANK_MASK  = 2'(BANKS_FV - 1);
 
@@ -524,19 +535,35 @@ module hz_fv_sched
   for (genvar s = 0; s < SLOTS; s++) begin : g_wait
     always_ff @(posedge i_clk) begin
       if (i_rst_n && WAIT_CHECK) begin
-        a_wait_bound_imm : assert (int'(wait_r[s]) < WAIT_BOUND);
+        a_wait_bound_imm : assert (int'(wait_r[s]) < WAIT_LIMIT);
       end
     end
   end
 
   // Reachability
-  always_ff @(posedge i_clk) begin
-    if (i_rst_n) begin
-      c_col_write : cover (col_grant.valid && col_grant.is_write);
-      c_row_act : cover (row_grant.valid && row_grant.is_act);
-      c_row_pre : cover (row_grant.valid && !row_grant.is_act);
-      c_starving_col : cover (|(col_grant_slot & starving));
-      c_wait_long : cover (int'(wait_r[RQ_SLOTS]) >= WAIT_COVER);
+  logic [SLOTS-1:0] wait_near_limit;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      wait_near_limit[s] = (int'(wait_r[s]) == WAIT_LIMIT - 1);
+    end
+  end
+
+  if (WAIT_REACH) begin : g_reach
+    always_ff @(posedge i_clk) begin
+      if (i_rst_n) begin
+        c_wait_near_limit : cover (wait_near_limit != '0);
+      end
+    end
+  end else begin : g_cover
+    always_ff @(posedge i_clk) begin
+      if (i_rst_n) begin
+        c_col_write : cover (col_grant.valid && col_grant.is_write);
+        c_row_act : cover (row_grant.valid && row_grant.is_act);
+        c_row_pre : cover (row_grant.valid && !row_grant.is_act);
+        c_starving_col : cover (|(col_grant_slot & starving));
+        c_wait_long : cover (int'(wait_r[RQ_SLOTS]) >= WAIT_COVER);
+      end
     end
   end
 
@@ -600,7 +627,7 @@ module hz_fv_sched
                                         col_grant_slot[s] |=> (!col_grant_slot[s] until alloc[s]));
     a_wait_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                    (served[s] && !col_grant_slot[s]) [* WAIT_BOUND] |-> 1'b0);
+                                    (served[s] && !col_grant_slot[s]) [* WAIT_LIMIT] |-> 1'b0);
   end
 
   a_col_grant_live :

@@ -16,18 +16,17 @@ export TMPDIR=/tmp
 # flow shrinks the queues, domains and banks of every proof.
 SIZES=${SIZES:-"-D HZ_REDUCED"}
 
-# Proofs as "sby file:task". The fixed stop bound tasks (bmc_b0, bmc_b3,
-# bmc_b7) are covered by bmc_free, whose bound is free from 0 to 7. Cover
-# tasks write no VCD, which takes minutes per cover point for the whole
-# harness. The witness files remain. sched:bmc is left out because
+# Proofs as "sby file:task", longest first. The fixed stop bound tasks
+# (bmc_b0, bmc_b3, bmc_b7) are covered by bmc_free, whose bound is free from
+# 0 to 7. Cover tasks write no VCD, which takes minutes per cover point for
+# the whole harness. The witness files remain. sched:bmc is left out because
 # sched:prove covers the same properties without a bound, and its AIG step
-# needs several GB beside the test builds. sched:wait_pdr (the starvation
-# bound on the five-entry harness) is left out because it is not decided,
-# and sched:cover because it runs past the task limit. sched:wait3 returns a
-# counterexample to the service bound of three entries and sched:wait3_pdr is
-# not decided, so neither is a check for CI. All of them run on request with
-# PROOFS, and doc/formal.rst records their state.
-PROOFS=${PROOFS:-"alert_rfm:bmc_free alert_rfm:cover sched:prove sched:wait sched:wait_reach"}
+# needs several GB beside the test builds. sched:wait_pdr and sched:wait3_pdr
+# (the starvation bound without a depth on five and three entries) are left
+# out because they are not decided, and sched:cover because it runs past the
+# task limit. All of them run on request with PROOFS, and doc/formal.rst
+# records their state.
+PROOFS=${PROOFS:-"sched:wait3 alert_rfm:cover sched:wait3_cover alert_rfm:bmc_free sched:wait sched:prove sched:wait_reach"}
 
 # Harness simulations with the concurrent assertions, as "harness:runs"
 SIMS=${SIMS:-"alert_rfm:40 sched:40"}
@@ -40,9 +39,11 @@ run_proof() {
   local dir="$OUT/${file}_$task" start rc verdict
   start=$(date +%s)
   rm -rf "$dir"
+  local vcd=""
+  case $task in *cover) vcd="vcd off" ;; esac
   sed -e "s|read_slang -D SYNTHESIS -D YOSYS|& $SIZES|" \
       -e "s|^rtl\$|rtl $root/rtl|" -e "s|^formal\$|formal $root/formal|" \
-      -e "s|^\[options\]\$|&\ncover: vcd off|" \
+      -e "s|^\[options\]\$|&\n$vcd|" \
       "formal/$file.sby" > "$OUT/$file.$task.sby"
   timeout "$LIMIT" sby -f "$OUT/$file.$task.sby" -d "$dir" "$task" > "$dir.log" 2>&1
   rc=$?

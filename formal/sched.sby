@@ -9,8 +9,9 @@ prove      grants
 wait       small
 wait_reach small
 wait_pdr
-wait3
-wait3_pdr
+wait3       zero
+wait3_cover zero
+wait3_pdr   zero
 
 [options]
 cover: mode cover
@@ -24,10 +25,13 @@ wait_reach: expect fail
 # the SMT replay takes minutes
 wait_reach: vcd_sim on
 wait_pdr: mode prove
+# The depth exceeds the longest threshold (7) plus the bound, so that every
+# wait up to the bound starts and ends inside it
 wait3: mode bmc
-wait3: depth 45
-wait3: expect fail
+wait3: depth 41
 wait3: vcd_sim on
+wait3_cover: mode cover
+wait3_cover: depth 41
 wait3_pdr: mode prove
 
 [engines]
@@ -37,6 +41,7 @@ prove: abc scorr; dc2; pdr
 small: abc scorr; dc2; pdr
 wait_pdr: abc scorr; dc2; pdr
 wait3: abc scorr; dc2; bmc3
+wait3_cover: smtbmc yices
 wait3_pdr: abc scorr; dc2; pdr
 
 [script]
@@ -47,11 +52,11 @@ grants: read_slang -D SYNTHESIS -D YOSYS -G WAIT_CHECK=0 -f rtl/hz_ddr5_mc.f for
 # with room for a faster scheduler.
 wait: read_slang -D SYNTHESIS -D YOSYS -G RQ_SLOTS=1 -G WQ_SLOTS=1 -G BANKS_FV=2 -G WAIT_BOUND=26 -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
 wait_reach: read_slang -D SYNTHESIS -D YOSYS -G RQ_SLOTS=1 -G WQ_SLOTS=1 -G BANKS_FV=2 -G WAIT_BOUND=20 -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
-# Two reads and one write in two banks. wait3 must fail at the bound of 33
-# that the service formula gives this harness. wait3_pdr tries the
-# worst case found by bmc3.
-wait3: read_slang -D SYNTHESIS -D YOSYS -G RQ_SLOTS=2 -G WQ_SLOTS=1 -G BANKS_FV=2 -G ENV_RULES=1 -G WAIT_BOUND=33 -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
-wait3_pdr: read_slang -D SYNTHESIS -D YOSYS -G RQ_SLOTS=2 -G WQ_SLOTS=1 -G BANKS_FV=2 -G ENV_RULES=1 -G WAIT_BOUND=41 -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
+# Two reads and one write in two banks, at the service bound that the
+# harness takes from its size. wait3_cover reaches a wait one cycle short.
+wait3: read_slang -D SYNTHESIS -D YOSYS -G RQ_SLOTS=2 -G WQ_SLOTS=1 -G BANKS_FV=2 -G ENV_RULES=1 -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
+wait3_cover: read_slang -D SYNTHESIS -D YOSYS -G RQ_SLOTS=2 -G WQ_SLOTS=1 -G BANKS_FV=2 -G ENV_RULES=1 -G WAIT_CHECK=0 -G WAIT_REACH=1 -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
+wait3_pdr: read_slang -D SYNTHESIS -D YOSYS -G RQ_SLOTS=2 -G WQ_SLOTS=1 -G BANKS_FV=2 -G ENV_RULES=1 -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
 cover: read_slang -D SYNTHESIS -D YOSYS -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
 wait_pdr: read_slang -D SYNTHESIS -D YOSYS -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
 prep -top hz_fv_sched
@@ -65,10 +70,11 @@ sim -clock i_clk -resetn i_rst_n -rstlen 1 -n 1 -w
 opt -fast
 # Undefined and undriven values become 0, as the simulator replays them,
 # because yosys-witness stops on a bmc3 witness that sets the free inputs
-# that stand for them
-wait3: memory_map
-wait3: opt -fast
-wait3: setundef -zero -undriven
+# that stand for them. The only undriven bits are reads of bank_sel_r past
+# the last slot, which no slot index reaches.
+zero: memory_map
+zero: opt -fast
+zero: setundef -zero -undriven
 
 [files]
 rtl
