@@ -46,11 +46,10 @@ wait3_pdr: abc scorr; dc2; pdr
 
 [script]
 grants: read_slang -D SYNTHESIS -D YOSYS -G WAIT_CHECK=0 -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
-# One read and one write entry in two banks, so that pdr closes S4. The
-# bound of 26 is the worst case of the current scheduler. wait_reach must
-# find a wait of 20 cycles, so that the monitor is known to count long waits,
-# with room for a faster scheduler.
-wait: read_slang -D SYNTHESIS -D YOSYS -G RQ_SLOTS=1 -G WQ_SLOTS=1 -G BANKS_FV=2 -G WAIT_BOUND=26 -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
+# One read and one write entry in two banks, so that pdr closes S4 at the
+# service bound of the harness. wait_reach must find a wait of 20 cycles, so
+# that the monitor is known to count long waits.
+wait: read_slang -D SYNTHESIS -D YOSYS -G RQ_SLOTS=1 -G WQ_SLOTS=1 -G BANKS_FV=2 -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
 wait_reach: read_slang -D SYNTHESIS -D YOSYS -G RQ_SLOTS=1 -G WQ_SLOTS=1 -G BANKS_FV=2 -G WAIT_BOUND=20 -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
 # Two reads and one write in two banks, at the service bound that the
 # harness takes from its size. wait3_cover reaches a wait one cycle short.
