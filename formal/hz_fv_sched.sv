@@ -58,19 +58,19 @@ module hz_fv_sched
   localparam int         SLOTS      = RQ_SLOTS + WQ_SLOTS;
   localparam int         STARVE_MAX = (STARVE_0 > STARVE_1) ? STARVE_0 : STARVE_1;
   localparam int         AGE_W      = $clog2(STARVE_MAX + 1);
-
-  // Service bound of the scheduler specification with every DRAM rule at 0
-  // cycles, because the wait counts only cycles in which every bank is ready
-  localparam int TURN_CYCLES  = MODE_HOLD + 4;
-  localparam int ROW_CYCLES   = 4;
-  localparam int HEAD_CYCLES  = 3;
-  localparam int ENTRY_CYCLES = ((TURN_CYCLES > ROW_CYCLES) ? TURN_CYCLES : ROW_CYCLES) +
-                                HEAD_CYCLES;
-  localparam int SERVICE_CYCLES = SLOTS * ENTRY_CYCLES;
-  localparam int WAIT_LIMIT = (WAIT_BOUND > 0) ? WAIT_BOUND : SERVICE_CYCLES;
-  localparam int WAIT_W = $clog2(WAIT_LIMIT + 1);
   localparam int         WAIT_COVER = 8;
   localparam logic [1:0] BANK_MASK  = 2'(BANKS_FV - 1);
+
+  // Service bound of the scheduler specification at the harness size. Every
+  // DRAM rule is 0 cycles, because the wait counts only cycles in which every
+  // bank is ready.
+  localparam int TURN_CYCLES    = MODE_HOLD + 6;
+  localparam int ROW_CYCLES     = 15;
+  localparam int START_CYCLES   = 2;
+  localparam int ENTRY_CYCLES   = ((TURN_CYCLES > ROW_CYCLES) ? TURN_CYCLES : ROW_CYCLES) + 1;
+  localparam int SERVICE_CYCLES = START_CYCLES + SLOTS * ENTRY_CYCLES;
+  localparam int WAIT_LIMIT     = (WAIT_BOUND > 0) ? WAIT_BOUND : SERVICE_CYCLES;
+  localparam int WAIT_W         = $clog2(WAIT_LIMIT + 1);
 
   // Banks: two in one bank group, one in another group, one on the other rank
   localparam bank_idx_t BANK_0 = {1'b0, BG_W'(0), BA_W'(0)};

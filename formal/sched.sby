@@ -25,13 +25,13 @@ wait_reach: expect fail
 # the SMT replay takes minutes
 wait_reach: vcd_sim on
 wait_pdr: mode prove
-# The depth exceeds the longest threshold (7) plus the bound, so that every
-# wait up to the bound starts and ends inside it
+# The depth exceeds the longest threshold (7) plus the bound of 50, so that
+# every wait up to the bound starts and ends inside it
 wait3: mode bmc
-wait3: depth 41
+wait3: depth 58
 wait3: vcd_sim on
 wait3_cover: mode cover
-wait3_cover: depth 41
+wait3_cover: depth 58
 wait3_pdr: mode prove
 
 [engines]
