@@ -58,8 +58,8 @@ throttled, as the queue guarantees. An entry is freed by a free input once its c
 done. ``hz_sched`` runs with a direction hold time (``MODE_HOLD``) of 4 cycles in place of 16, so
 that the traces of S4 stay short.
 
-The harness parameters below set its size. The starvation tasks of sections 4.1 and 4.2 use the
-values of the last two columns.
+The harness parameters below set its size. The starvation tasks of section 4.2 use the values of
+the last two columns, and ``sched:wait3_cover`` sets ``WAIT_REACH``.
 
 ==============  ========================================  =======  ==============  ===============
 Parameter       Meaning                                   Default  ``sched:wait``  ``sched:wait3``
@@ -70,7 +70,10 @@ Parameter       Meaning                                   Default  ``sched:wait`
 ``STARVE_0``    threshold of domain 0, cycles             4        4               4
 ``STARVE_1``    threshold of domain 1, cycles             7        7               7
 ``MODE_HOLD``   direction hold time, cycles               4        4               4
-``WAIT_BOUND``  S4 bound, cooperative cycles              60       26              33
+``WAIT_BOUND``  S4 bound, cooperative cycles (section    82       34              50
+                4.2)
+``WAIT_REACH``  the only cover point is a wait one cycle  0        0               0
+                short of the bound
 ``ENV_RULES``   urgent writes and interval starts as      0        0               1
                 the queue and the refresh unit give them
 ==============  ========================================  =======  ==============  ===============
@@ -182,33 +185,40 @@ seconds (1200 by default) and then counts as failed. The script runs each task o
 ``.sby`` file with the small build define. For the cover tasks the copy also turns off the VCD
 traces, which take minutes per cover point for the whole harness. The witness files remain.
 
-CI runs ``alert_rfm:bmc_free``, ``alert_rfm:cover``, ``sched:prove``, ``sched:wait`` and
-``sched:wait_reach`` with the harness simulations. The fixed stop bound tasks ``bmc_b0``, ``bmc_b3``
-and ``bmc_b7`` are not run by default, because ``bmc_free`` checks every bound from 0 to 7, and
-``sched:bmc`` is not, because ``sched:prove`` proves the same properties without a bound.
-``sched:wait_pdr``, which is S4 on the default harness, is left out because it is not decided
-(section 4.1), and ``sched:cover`` because it runs past the task limit. ``sched:wait3`` returns a
-counterexample to the service bound of three entries and ``sched:wait3_pdr`` is not decided
-(section 4.2), so neither is a check for CI. All of them run when named in ``PROOFS``. ``sched:wait_reach`` sets ``expect fail``, so it passes only when the engine returns
-a counterexample, and sby then returns 0, which the script reports as a pass.
+CI runs ``sched:wait3``, ``alert_rfm:cover``, ``sched:wait3_cover``, ``alert_rfm:bmc_free``,
+``sched:wait``, ``sched:prove`` and ``sched:wait_reach`` with the harness simulations, longest
+first. The fixed stop bound tasks ``bmc_b0``, ``bmc_b3`` and ``bmc_b7`` are not run by default,
+because ``bmc_free`` checks every bound from 0 to 7, and ``sched:bmc`` is not, because
+``sched:prove`` proves the same properties without a bound. ``sched:wait_pdr`` and
+``sched:wait3_pdr`` are left out because they are not decided (section 4.2), and ``sched:cover``
+because it runs past the task limit. All of them run when named in ``PROOFS``.
+``sched:wait_reach`` sets ``expect fail``, so it passes only when the engine returns a
+counterexample, and sby then returns 0, which the script reports as a pass.
 
-The following table gives the results and wall-clock times of ``make formal`` at the small build
-on this revision, run with ``JOBS=2`` on a shared 8-core machine beside the builds of other work,
-so the times are upper bounds. A BMC depth counts cycles from reset.
+The following table gives the results and wall-clock times at the small build on this revision.
+The tasks were run by ``formal/run.sh`` in groups of one to three beside the builds and layout runs
+of other work on a shared 8-core machine, with a load average of 40 to 48 for most of the time, so
+the times are upper bounds. A BMC depth counts cycles from reset.
 
-========================  ====================  ===================  =========  ========  ==========
-Task                      Properties            Engine               Depth      Result    Time (s)
-========================  ====================  ===================  =========  ========  ==========
-``alert_rfm:bmc_free``    F1, F2, F3, B free    abc scorr, bmc3      40         pass      155
-``alert_rfm:cover``       reachability          smtbmc yices         40         pass      29
-``sched:prove``           S1, S2, S3            abc scorr, pdr       unbounded  pass      36
-``sched:wait``            S4, bound 26          abc scorr, pdr       unbounded  pass      80
-``sched:wait_reach``      S4, bound 20          abc scorr, pdr       step 27    fail as   23
-                                                                                expected
-========================  ====================  ===================  =========  ========  ==========
+==========================  =======================  ================  =========  ========  ========
+Task                        Properties               Engine            Depth      Result    Time (s)
+==========================  =======================  ================  =========  ========  ========
+``sched:wait3``             S4, 2 R 1 W, bound 50    abc scorr, bmc3   58         pass      525
+``alert_rfm:cover``         reachability             smtbmc yices      40         pass      290
+``sched:wait3_cover``       a wait of 49 cycles      smtbmc yices      58         not       2380
+                                                                                  reached
+``alert_rfm:bmc_free``      F1, F2, F3, B free       abc scorr, bmc3   40         pass      361
+``sched:wait``              S4, 1 R 1 W, bound 34    abc scorr, pdr    unbounded  pass      230
+``sched:prove``             S1, S2, S3               abc scorr, pdr    unbounded  pass      324
+``sched:wait_reach``        S4, 1 R 1 W, bound 20    abc scorr, pdr    step 32    fail as   52
+                                                                                  expected
+==========================  =======================  ================  =========  ========  ========
 
-The harness simulations of section 5 passed in the same run (``alert_rfm`` 63 s and ``sched`` 92 s,
-longest cooperative wait 43 cycles). The whole run took 261 seconds.
+The harness simulations of section 5 passed on this revision (``alert_rfm`` 212 s, ``sched`` 661 s,
+longest cooperative wait 42 cycles on the default harness). No single run of the whole set was
+made on this revision. Started longest first on three jobs, with ``sched:wait3_cover`` stopped at
+the limit of 1200 s, the times above give an estimated 27 minutes of wall-clock time on this
+loaded machine, above the aim of 25 minutes. The times were not measured on an idle machine.
 
 The bank list of the scheduler harness is built from the field widths of ``hz_pkg`` in this
 revision. Before, the fourth bank (rank 1) was written as a 6-bit constant, which the small build
@@ -220,8 +230,7 @@ earlier harness and not rerun.
 solver is the limit there: with bitwuzla it reached all five by step 14 within 1.5 minutes of
 solver time, but bitwuzla then took 18 minutes to write the traces, and it took longer than 15
 minutes on ``alert_rfm:cover`` for the same reason. Both cover tasks therefore stay on yices. The
-earlier
-run at full size, with six tasks in parallel on an unloaded 8-core machine, took about 25 minutes,
+earlier run at full size, with six tasks in parallel on an unloaded 8-core machine, took about 25 minutes,
 and the following table gives its times.
 
 ======================  ====================  ===================  =========  =========  ==========
@@ -250,7 +259,7 @@ of the other rank winning a tie with its PREA against the first RFM of the subch
 late).
 
 The alert_rfm rows are from the run of the earlier scheduler revision. The sched rows were run on
-the current revision, four tasks at a time beside the builds of other work on a shared 8-core
+an earlier scheduler revision, four tasks at a time beside the builds of other work on a shared 8-core
 machine, so their times are longer than an idle run. (a) The Yosys step that writes the AIG of
 ``sched:bmc`` was stopped twice by the kernel for lack of memory on that machine and the task did
 not run. ``sched:prove`` covers S1 to S3 without a bound.
@@ -262,190 +271,19 @@ stopped. The same AIG with the hold time of 4 and the bound of 60, run by ``abc 
 stopped the same way at depth 66. At the small build the same task returned a counterexample at
 depth 50. (c) ``abc pdr`` on S4 had not converged after 60 minutes, in its second pass over 32
 frames with some outputs timed out, and a second ``pdr`` on the hold-2 model had reached frame 22
-after 11 minutes. Section 4.1 gives the proof that replaces these tasks.
+after 11 minutes. Section 4.2 gives the proofs that replace these tasks.
 
 The cover tasks show that the monitors are not vacuous. They reach an RFMab one cycle inside the
 F1 bound, an RFMab after an ALERT that found maintenance under way, the last ACT that the RTL lets
-through after an ALERT, and starving column, ACT and PRE grants and a cooperative wait of 8
-cycles.
+through after an ALERT, the ALERT corner cases of section 4.1, and starving column, ACT and PRE
+grants and a cooperative wait of 8 cycles. ``sched:wait3_cover`` is given in section 4.2.
 
 An unbounded proof of F1 to F3 with ``abc pdr`` was tried and had not converged after 50 minutes
 (frame 24) at full size, nor after 25 minutes (frame 18) at the small build, so the ALERT-to-RFM
 proof is bounded at 40 cycles. This covers the first ALERT after the
 post-reset sequence with banks open and writes in flight, and ALERTs around the first refreshes.
 
-4.1 Starvation bound
---------------------
-
-An earlier revision of the scheduler failed S4 on a 36-cycle trace with every entry in one bank. A
-starving write miss of the current direction precharged the row of an older starving read hit, and
-reads with ``order_ok`` clear still counted as hits that held off the PRE of the read once it had
-become a starving miss. New writes repeated the pattern, so oldest-first service among starving
-entries did not hold. The scheduler now serves starving entries through one head, the oldest live
-starving entry of both queues (scheduler specification, section 7.1), and S4 was restated as a
-bound on the column command of every starving entry in cooperative cycles.
-
-S4 is proved without a bound on the depth (``sched:wait``, ``abc pdr``) on the harness with one
-read entry and one write entry in two banks of one bank group, at the default thresholds of 4 and 7
-cycles and the hold time of 4 cycles. The bound is 26 cooperative cycles. It is the exact worst case
-of this harness, because with the bound of 25 ``abc pdr`` returns a counterexample of 32 steps. In
-that trace an entry of domain 0 and an entry of domain 1 in the other queue, which entered one cycle
-earlier, use one bank with different rows. The younger entry becomes starving two cycles before the
-older one. Its PRE closes the older entry's open row, and its ACT, picked while it was still the
-head, opens its own. The older entry then takes the head and needs a PRE, an ACT and its column
-command, and the younger one follows with its ACT and column command in its 26th cooperative cycle.
-Runs have returned this trace with the read and with the write as the younger entry. The worst case
-is above the 12 cycles per entry that the bound of 60 gives the five entries of the default harness.
-
-``sched:wait_reach`` runs the same harness with the bound of 20 and must return a counterexample.
-It shows that the monitor counts long waits, so that the proof is not vacuous, and it leaves room
-for a scheduler that serves faster than the current one.
-
-The bound grows with the difference of the two thresholds, because an older entry with the longer
-threshold becomes starving after a younger one and then takes the head from it. It also grows with
-every entry. The following table gives the runs of S4 at the small build that were made by hand
-with ``abc pdr`` on copies of the task with other parameters. The time is the engine time that ABC
-reports, or the wall-clock time at which a run that was not decided was stopped.
-
-=========  =====  ====  ==========  =====  =========================  ========
-Entries    Banks  Hold  Thresholds  Bound  Result                     Time (s)
-=========  =====  ====  ==========  =====  =========================  ========
-1 R, 1 W   1      2     1, 2        20     fail (step 30)             8
-1 R, 1 W   1      2     1, 2        24     pass                       20
-1 R, 1 W   1      4     1, 2        28     pass                       30
-1 R, 1 W   2      2     1, 2        24     pass                       80
-1 R, 1 W   2      4     1, 2        22     fail (step 35)             10
-1 R, 1 W   2      4     1, 2        23     fail (step 38)             7
-1 R, 1 W   2      4     1, 2        24     pass                       70
-1 R, 1 W   2      4     4, 7        24     fail (step 31)             102
-1 R, 1 W   2      4     4, 7        25     fail (step 32)             27
-1 R, 1 W   2      4     4, 7        26     pass                       219
-1 R, 1 W   2      4     4, 7        27     pass                       195
-1 R, 1 W   2      4     4, 7        28     pass                       245
-1 R, 1 W   2      4     4, 7        32     pass                       205
-2 R, 1 W   1      2     1, 2        40     fail (step 50)             44
-2 R, 1 W   1      2     1, 2        48     not decided, stopped       1310
-2 R, 1 W   1      2     1, 2        56     not decided, stopped       1310
-2 R, 1 W   1      2     1, 2        64     not decided, stopped       660
-2 R, 1 W   2      2     1, 2        40     not decided, stopped       330
-=========  =====  ====  ==========  =====  =========================  ========
-
-``abc bmc3`` on the harness with two reads and one write in two banks (hold 2, thresholds 1 and 2)
-returned counterexamples for the bounds of 12, 16, 20, 24 and 32, the last one at step 36.
-
-In each counterexample that was read, the waiting entry lost cycles to a row command that stage 1
-had picked for another entry while the head was absent or about to change. This happens in the two
-cycles after a head is served and in the first cycles of a cooperative stretch, in which the head
-still reflects the state of two cycles earlier. An ACT picked then can open a row that the next head
-does not want, so that head needs a PRE and an ACT of its own.
-
-S4 on the default harness (three reads, two writes, four banks, bound 60) is not decided. Three
-entries in one bank at the hold time of 2 already reach a wait of 40 cycles, so the bound of 60 is
-not known to hold for five entries at the hold time of 4. On that harness S4 is checked only by the
-harness simulation of section 5, in which the longest cooperative wait was 43 cycles, and by
-``a_starve_bound`` in the top-level tests.
-
-4.2 Three entries
------------------
-
-The service bound of the scheduler specification (section 7.2) gives the harness its own bound. In
-a cooperative cycle every bank is ready for every command that its state allows, so the DRAM rules
-of TURN, ROW and the drain are 0 cycles. The wait starts when the entry is starving and restarts in
-every cycle that is not cooperative, so STARVE, MAINT and ABO drop out. The following table gives
-the terms at the harness hold time of 4 cycles.
-
-=========  ==========================  ======
-Term       Harness value               Cycles
-=========  ==========================  ======
-TURN       MODE_HOLD + 4               8
-ROW        4                           4
-HEAD       3                           3
-ENTRY      max(TURN, ROW) + HEAD       11
-=========  ==========================  ======
-
-With N live entries the bound is N x ENTRY, which is 22 cycles for two entries, 33 for three and
-55 for five. The worst case of 26 cycles of the two-entry harness (section 4.1) is already above
-its 22 cycles.
-
-``sched:wait3`` runs ``abc bmc3`` on two reads and one write in two banks, with ``ENV_RULES`` set,
-at the bound of 33, and must return a counterexample. The following table gives the runs of this
-harness and of the same harness without ``ENV_RULES`` at the small build. The rows marked "zero"
-used the model of ``sched:wait3`` described below. A step counts cycles from reset, and no run
-returned a wait of B cycles that ended before step B + 7. The time is the wall-clock time of the
-task.
-
-=========  ===========  =====  ==================================  ========
-Entries    Env. rules   Bound  Result                              Time (s)
-=========  ===========  =====  ==================================  ========
-2 R, 1 W   no           33     fail (step 40)                      72
-2 R, 1 W   no           39     fail (step 46)                      72
-2 R, 1 W   no           45     none to step 52, stopped            547
-1 R, 2 W   no           33     fail (step 40)                      79
-2 R, 1 W   yes          33     fail (step 40)                      51
-2 R, 1 W   yes          39     fail (step 46)                      57
-2 R, 1 W   yes          40     fail (step 48)                      92
-2 R, 1 W   yes          41     none to step 48, stopped            695
-2 R, 1 W   yes          42     none to step 49, stopped            750
-2 R, 1 W   yes          45     none to step 51, stopped            395
-2 R, 1 W   yes, zero    41     none to step 50, stopped            1200
-2 R, 1 W   yes, zero    43     none to step 51, stopped            1200
-=========  ===========  =====  ==================================  ========
-
-The trace of the bound of 40 was replayed in the Yosys simulator and read. All three entries use
-bank 1. A read (RQ15) and a write (WQ0) of domain 1 enter in cycle 1, and a read (RQ0) of domain 0
-with the other row enters in cycle 2. A grant in cycle t was chosen by stage 1 in cycle t - 2.
-
-#. RQ0 is starving in cycle 6 and waits from cycle 7. Its ACT, chosen before any entry was
-   starving, is granted in cycle 6, and RQ0 is the head in cycles 8 and 9. The single write reaches
-   ``ctrl.wq_high`` (1 in this harness) and turns the direction to write in cycle 8.
-#. WQ0 and RQ15 are starving in cycle 8. WQ0, the older, is the head from cycle 10. It precharges
-   RQ0's row in cycle 12, opens its own in cycle 16 and gets its WR in cycle 20.
-#. RQ15 is the head from cycle 24 and hits the open row, but a PRE for the miss of RQ0 is granted
-   in cycle 24. Stage 1 chose it in cycle 22, with no head known and still in write mode, so the
-   read hit of RQ15 did not hold the row. Section 7.1 of the scheduler specification lets no PRE
-   reach the row of a head that hits, but this PRE was chosen before the head was known. RQ15 gets
-   its ACT in cycle 28 and its RDA in cycle 32.
-#. RQ0 is the head again from cycle 36, where its ACT is granted. A new write to bank 0 entered in
-   cycle 33. The direction logic registers the head once more, so in cycle 36 it still saw no head,
-   and the write count turned the direction to write for the hold time. The new write gets its WRA
-   in cycle 42, and RQ0 gets its RDA in cycle 46, its 40th cooperative cycle.
-
-Apart from the PRE of item 3, every step follows the rules of the scheduler specification, and the
-inputs that the trace uses are ones that the queue and the other units can give, so the trace is a
-real case of a wait above the bound of section 7.2 in the harness. The bound counts one ENTRY for each older head and one for
-the entry's own service. It does not count the service that an entry starts as the head and loses
-to an older entry whose threshold is longer (item 1), nor the row commands and direction changes
-that stage 1 chooses in the two cycles after a head is served, before the next head is known (items
-3 and 4). Whether ``a_starve_bound`` at the reset timing set of the top level is exceeded was not
-checked.
-
-``sched:wait3`` itself maps the undefined and undriven values of the model to 0, as the replay
-does, because ``yosys-witness`` stops on a ``bmc3`` witness that sets the free inputs which stand
-for them. It returned the counterexample of the bound of 33 at step 40 in 43 seconds.
-
-The waits of 40 cycles leave the worst case of this harness open, because the runs at 41 and
-above were stopped by step B + 9. The following table gives the attempts to prove a bound
-on this harness with ``ENV_RULES`` set. The runs marked "zero" used the model of ``sched:wait3``,
-in which the undefined and undriven values are 0. Its AIG has about a sixth of the AND gates (3,309
-in place of 20,291 at the bound of 41). Each run shared the machine with one other solver process,
-and the time is the wall-clock time at which it was stopped.
-
-========================================  =====  =====================================  ========
-Engine                                    Bound  State when stopped                     Time (s)
-========================================  =====  =====================================  ========
-``abc pdr`` (``sched:wait3_pdr``)         41     frame 43, twelfth anytime pass,        1500
-                                                 outputs timed out
-``abc pdr``                               48     frame 51, twelfth anytime pass         1500
-``abc pdr``, zero                         41     frame 41, twelfth anytime pass         1500
-``abc pdr``, zero                         48     frame 50, twelfth anytime pass         1500
-``smtbmc --induction yices``              48     depth 56, no added invariants, no      900
-                                                 inductive length in 14 tried
-========================================  =====  =====================================  ========
-
-S4 with three entries is therefore not decided at any bound. Its worst case is at least 40
-cycles, above the 33 cycles of the service bound.
-
-4.3 ALERT corner cases
+4.1 ALERT corner cases
 ----------------------
 
 ``alert_rfm:cover`` reaches the corner cases of the ALERT bound within the 40 cycles of
@@ -481,6 +319,69 @@ F1 and F2 start their wait only at a fall that finds no episode. A second fall i
 therefore checked only by F3 (no ACT from the queues until the episode is over) and has no bound
 of its own in these proofs.
 
+4.2 Starvation bound
+--------------------
+
+The scheduler serves starving entries one at a time through a head that is kept until it is
+served (scheduler specification, section 7.1). Its service bound (section 7.2) gives the S4 bound
+of each harness size, and the harness computes it from ``RQ_SLOTS``, ``WQ_SLOTS`` and
+``MODE_HOLD`` unless a task sets ``WAIT_BOUND``.
+
+.. code-block:: text
+
+   WAIT_BOUND = START + (RQ_SLOTS + WQ_SLOTS) * ENTRY
+   ENTRY      = max(MODE_HOLD + 6, 15) + 1
+   START      = 2
+
+At the harness hold time of 4 cycles ENTRY is 16 cycles, so the bound is 34 cycles for one read and
+one write, 50 for two reads and one write, and 82 for the default harness. The wait of an entry
+counts its cooperative cycles from the first one in which it is starving up to and including its
+column grant, and S4 fails when the count passes ``WAIT_BOUND``.
+
+The following table gives the S4 tasks on this revision at the small build.
+
+=====================  ========  =====  ================  =========  ==================  ========
+Task                   Entries   Bound  Engine            Depth      Result              Time (s)
+=====================  ========  =====  ================  =========  ==================  ========
+``sched:wait``         1 R, 1 W  34     abc scorr, pdr    unbounded  pass                230
+``sched:wait3``        2 R, 1 W  50     abc scorr, bmc3   58         pass                525
+``sched:wait3_cover``  2 R, 1 W  49     smtbmc yices      58         not reached         2380
+``sched:wait_pdr``     3 R, 2 W  82     abc scorr, pdr    unbounded  not decided         2430
+=====================  ========  =====  ================  =========  ==================  ========
+
+``sched:wait`` proves S4 without a depth on one read and one write in two banks.
+``sched:wait3`` checks two reads and one write in two banks with ``ENV_RULES`` set, by BMC to a
+depth of 58 cycles, which exceeds the longest threshold plus the bound (57). An entry enters in
+step 1 at the earliest and starves 4 or 7 cycles later, so every wait that could pass the bound
+from the shortest history after reset lies inside the depth. The last frame took 417 s of the
+engine time, and the frames before it took less than 90 s together. The check covers the waits
+that start within the first 8 cycles after reset. A wait that starts after a longer history, for
+example behind entries and a direction left from an earlier stretch, is not checked.
+
+``sched:wait3_cover`` looks for a wait of 49 cycles, one short of the bound, within the same 58
+cycles (``WAIT_REACH`` set, ``WAIT_CHECK`` clear). It did not reach it. The run was stopped after
+2380 s while yices was still on step 56, so the task fails. A BMC of a copy of ``sched:wait3`` at
+the bound of 36 failed at step 43, so waits longer than 36 cycles are reached, but no wait between
+37 and 49 cycles was looked for. The service bound of 50 cycles is therefore not shown to be
+reached, and the cover task stays in ``make formal`` as a failing check.
+
+Before the scheduler change of this revision, S4 failed on the same harness at the earlier service
+bound of 33 cycles with waits of 40 cycles. A PRE that stage 1 had picked before any entry was the
+head closed the row of a read that had just become the head with a row hit, and the head was
+dropped and chosen again after each service, so stage 1 picked row commands and the direction
+without a head in the two cycles that followed. The first part of the change (stage 2 drops a PRE
+to a bank in which the next head hits) still failed the bound of 33 at step 40. The whole change
+and the restated bound pass.
+
+``sched:wait_pdr`` runs S4 on the default harness (three reads, two writes, four banks, without
+``ENV_RULES``) at the bound of 82 with ``abc pdr``. It was run once, outside CI, and was not decided. It was stopped after 2430 s,
+in a later pass of ``pdr`` after it had reached frame 37, with some outputs timed out. No BMC of this harness to the depth of 90
+cycles (the threshold of 7 plus the bound of 82, plus one) was run, because a BMC of the same
+harness with ``ENV_RULES`` set at the bound of 55, on the scheduler revision before this change,
+did not finish frame 61 in 14 minutes. S4 on
+the default harness is checked only by the harness simulation of section 5 and by
+``a_starve_bound`` in the top-level tests.
+
 5 Simulation of the properties
 ==============================
 
@@ -498,7 +399,8 @@ The following are outside these proofs:
 
 * F1 to F3 beyond 40 cycles after reset and at the reset timing set. Longer histories (an ALERT
   after several episodes) are covered only by the harness simulation.
-* Periodic mode, the follow-on episode and ALERTs during an episode.
+* Periodic mode, the follow-on episode, and a bound on the RFM after a second ALERT in an episode
+  (section 4.1).
 * The ALERT bound per rank and its exceptions. ``hz_refresh_alert_check`` asserts them
   (``a_rank_alert_bound``) in simulation only, the harness simulation of section 5 included,
   because it is compiled out when ``SYNTHESIS`` is defined.
@@ -507,7 +409,7 @@ The following are outside these proofs:
   DRAM timing part of the service time. S4 bounds the scheduler part only, in cooperative cycles
   from the cycle an entry is starving.
 * Queue traffic with more than five live entries.
-* S4 with more than one read and one write entry or more than two banks, which is undecided
-  (sections 4.1 and 4.2), and in any case S4 with readiness, blocks or throttles that are withheld or toggled
-  inside the wait, and the direction hold time of 16 cycles.
+* S4 on two reads and one write beyond 58 cycles after reset, S4 on the default harness (section
+  4.2), and in any case S4 with readiness, blocks or throttles that are withheld or toggled inside
+  the wait, and the direction hold time of 16 cycles.
 * Per-ID order and loss or duplication in the read response path of ``hz_axi_front``.
