@@ -70,7 +70,7 @@ Parameter       Meaning                                   Default  ``sched:wait`
 ``STARVE_0``    threshold of domain 0, cycles             4        4               4
 ``STARVE_1``    threshold of domain 1, cycles             7        7               7
 ``MODE_HOLD``   direction hold time, cycles               4        4               4
-``WAIT_BOUND``  S4 bound, cooperative cycles (section    82       34              50
+``WAIT_BOUND``  S4 bound, cooperative cycles (section     82       34              50
                 4.2)
 ``WAIT_REACH``  the only cover point is a wait one cycle  0        0               0
                 short of the bound
@@ -353,8 +353,8 @@ Task                   Entries   Bound  Engine            Depth      Result     
 ``sched:wait3`` checks two reads and one write in two banks with ``ENV_RULES`` set, by BMC to a
 depth of 58 cycles, which exceeds the longest threshold plus the bound (57). An entry enters in
 step 1 at the earliest and starves 4 or 7 cycles later, so every wait that could pass the bound
-from the shortest history after reset lies inside the depth. The last frame took 417 s of the
-engine time, and the frames before it took less than 90 s together. The check covers the waits
+from the shortest history after reset lies inside the depth. Of the 417 s of engine time, 331 s
+went to the last frame. The check covers the waits
 that start within the first 8 cycles after reset. A wait that starts after a longer history, for
 example behind entries and a direction left from an earlier stretch, is not checked.
 
