@@ -189,9 +189,10 @@ CI runs ``sched:wait3``, ``alert_rfm:cover``, ``sched:wait3_cover``, ``alert_rfm
 ``sched:wait``, ``sched:prove`` and ``sched:wait_reach`` with the harness simulations, longest
 first. The fixed stop bound tasks ``bmc_b0``, ``bmc_b3`` and ``bmc_b7`` are not run by default,
 because ``bmc_free`` checks every bound from 0 to 7, and ``sched:bmc`` is not, because
-``sched:prove`` proves the same properties without a bound. ``sched:wait_pdr`` and
-``sched:wait3_pdr`` are left out because they are not decided (section 4.2), and ``sched:cover``
-because it runs past the task limit. All of them run when named in ``PROOFS``.
+``sched:prove`` proves the same properties without a bound. ``sched:wait_pdr`` is left out
+because it is not decided (section 4.2), ``sched:wait3_pdr`` because it was not decided on the
+scheduler revision before this one and was not run on this one, and ``sched:cover`` because it
+runs past the task limit. All of them run when named in ``PROOFS``.
 ``sched:wait_reach`` sets ``expect fail``, so it passes only when the engine returns a
 counterexample, and sby then returns 0, which the script reports as a pass.
 

@@ -23,8 +23,8 @@ SIZES=${SIZES:-"-D HZ_REDUCED"}
 # sched:prove covers the same properties without a bound, and its AIG step
 # needs several GB beside the test builds. sched:wait_pdr and sched:wait3_pdr
 # (the starvation bound without a depth on five and three entries) are left
-# out because they are not decided, and sched:cover because it runs past the
-# task limit. All of them run on request with PROOFS, and doc/formal.rst
+# out because no run has decided them, and sched:cover because it runs past
+# the task limit. All of them run on request with PROOFS, and doc/formal.rst
 # records their state.
 PROOFS=${PROOFS:-"sched:wait3 alert_rfm:cover sched:wait3_cover alert_rfm:bmc_free sched:wait sched:prove sched:wait_reach"}
 
