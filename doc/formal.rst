@@ -215,7 +215,12 @@ Task                        Properties               Engine            Depth    
                                                                                   expected
 ==========================  =======================  ================  =========  ========  ========
 
-The harness simulations of section 5 passed on this revision (``alert_rfm`` 212 s, ``sched`` 661 s,
+The scheduler rows were run before the stage 2 picks and grant registers of ``hz_sched`` were moved
+into ``hz_sched_grant``. On the revision with that move ``sched:prove`` (122 s), ``sched:wait``
+(215 s) and ``sched:wait3`` (289 s, at a lighter load) were rerun and passed. The other scheduler
+tasks and the scheduler harness simulation were not rerun.
+
+The harness simulations of section 5 passed on the revision before that move (``alert_rfm`` 212 s, ``sched`` 661 s,
 longest cooperative wait 42 cycles on the default harness). No single run of the whole set was
 made on this revision. Started longest first on three jobs, with ``sched:wait3_cover`` stopped at
 the limit of 1200 s, the times above give an estimated 27 minutes of wall-clock time on this
