@@ -220,8 +220,8 @@ into ``hz_sched_grant``. On the revision with that move ``sched:prove`` (122 s),
 (215 s) and ``sched:wait3`` (289 s, at a lighter load) were rerun and passed. The other scheduler
 tasks and the scheduler harness simulation were not rerun.
 
-The harness simulations of section 5 passed on the revision before that move (``alert_rfm`` 212 s, ``sched`` 661 s,
-longest cooperative wait 42 cycles on the default harness). No single run of the whole set was
+The harness simulations of section 5 passed on the revision before that move (``alert_rfm``
+212 s, ``sched`` 661 s, longest cooperative wait 42 cycles on the default harness). No single run of the whole set was
 made on this revision. Started longest first on three jobs, with ``sched:wait3_cover`` stopped at
 the limit of 1200 s, the times above give an estimated 27 minutes of wall-clock time on this
 loaded machine, above the aim of 25 minutes. The times were not measured on an idle machine.
