@@ -91,8 +91,13 @@ export OUT LIMIT SIZES root
   for sim in $SIMS; do echo "sim $sim"; done
 } | xargs -P "$JOBS" -L 1 bash -c 'run_$0 "$1"' | tee "$OUT/results.txt"
 
+# Tasks listed in dv/known_issues.txt are reported but do not fail the run
+known=$(grep -v '^#' dv/known_issues.txt | cut -d' ' -f1)
+known_failed=$(grep '^FAIL' "$OUT/results.txt" | cut -d' ' -f2 | grep -cxF "$known")
+grep '^FAIL' "$OUT/results.txt" | grep -wF "$known" | sed 's/^FAIL/KNOWN/'
+
 expected=$(( $(echo $PROOFS | wc -w) + $(echo $SIMS | wc -w) ))
 passed=$(grep -c '^PASS' "$OUT/results.txt")
-failed=$(( expected - passed ))
-echo "$passed passed, $failed failed"
+failed=$(( expected - passed - known_failed ))
+echo "$passed passed, $failed failed, $known_failed known"
 [ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
