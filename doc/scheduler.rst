@@ -22,7 +22,9 @@ The unit is split as follows.
    * - Module
      - Contents
    * - ``hz_sched``
-     - Glue, stage 2 merge of the two queues, grant registers
+     - Glue of the stages, direction and credit inputs, the starvation bound assertion
+   * - ``hz_sched_grant``
+     - Stage 2 of both queues, the row pick across the queues, grant registers
    * - ``hz_sched_bank``
      - Per-bank permissions for the issue cycle, in-flight masks of bus cycles t and t+1, the
        four-activate window
@@ -34,7 +36,8 @@ The unit is split as follows.
    * - ``hz_sched_pick``
      - Highest class, then the oldest entry by the age matrix, as one-hot and index
    * - ``hz_sched_head``
-     - Oldest starving entry across both queues
+     - Head of the starving entries across both queues, its successor, and the banks that stage 2
+       keeps for them
    * - ``hz_sched_dir``
      - Read and write direction
    * - ``hz_sched_credit``
@@ -101,6 +104,9 @@ direction, or when the head (section 7) is a miss in that bank and activations a
 head then masks the column candidates of its bank, so the two slots of one cycle never meet on a
 bank. Other starving entries follow the row-hit-first rule like any entry, so two starving misses to
 different rows can never precharge each other's row in turn.
+
+Stage 2 drops a PRE or an ACT of these candidates that would close the row or take the closed bank
+of an entry that can be the head in the grant cycle (section 7.1).
 
 A column command carries auto-precharge (RDA, WRA) when no other pending entry of either queue hits
 the bank in the stage 1 cycle. A hit whose own column command is on the bus or granted is not
@@ -258,23 +264,35 @@ time and the head are not affected. When a solo turn starts, the pending writes 
 its write cap are recorded as the turn's set, and the turn lasts until none of them is live and no
 urgent write is live. The cap and the low watermark do not extend it, so the writes that a domain
 refills during the turn wait for the next one. A solo turn in which the write count reaches
-``ctrl.wq_high`` continues as a watermark turn and starts no gap.
+``ctrl.wq_high`` continues as a watermark turn and starts no gap. A solo turn that ends while writes
+of its set are still pending, because they were stuck or the head took the direction, starts no gap
+either, so those writes can start the next turn as soon as the debt allows.
 
-A domain at its write cap also pays for the time of its solo turns. Every cycle of a solo turn adds
-the sum of the weights of the domains with a live read or write to a debt, and every cycle outside a
-solo turn pays back the sum of the weights of the domains that were at their cap with a live write
-when the last one started. The cap trigger waits until the debt is paid as well as for the gap, so
-for every cycle of its solo turns a domain of weight w waits at least W / w cycles, where W is the
-live weight. A turn of 30 cycles by one domain of weight 1 beside three readers of weight 1 is paid
-in 120 cycles, inside the gap. Beside three readers of weight 8 it is paid in about 750 cycles. The
-urgent trigger waits only for the gap, and a set whose domains all have weight 0 adds no debt.
+A domain at its write cap also pays for the time of its solo turns. Every charged cycle of a solo
+turn adds the sum of the weights of the domains with a live read or write to a debt, and every cycle
+outside a solo turn pays back the sum of the weights of the domains that were at their cap with a
+live write when the last one started. The cap trigger waits until the debt is paid as well as for
+the gap, so for every charged cycle of its solo turns a domain of weight w waits at least W / w
+cycles, where W is the live weight. A turn of 30 cycles by one domain of weight 1 beside three
+readers of weight 1 is paid in 120 cycles, inside the gap. Beside three readers of weight 8 it is
+paid in about 750 cycles. The urgent trigger waits only for the gap, and a set whose domains all
+have weight 0 adds no debt.
+
+A cycle is charged unless the turn has served none of the writes of its set for ``STALL_LIMIT`` (2 x
+``MODE_HOLD``, 32 cycles), counted from the start of the turn or from its last served write. A write
+is held that long by a refresh or an RFM of its rank, whose time the domain did not cause (tRFC1,
+tRFCsb and tRFM are 104, 46 and 123 cycles at the reset timing), while the bank rules in the way of
+one write add up to less (tRAS, tRP and tRCD are 12, 6 and 6 cycles). Such a stall still holds the
+direction, because the writes stay live. Charging it would push the next turn out by W / w times
+tRFC1, about 400 cycles for W / w = 4. The charge resumes with the next write that the turn serves.
 
 A domain that keeps itself at its write cap therefore takes at most one turn from the others every
-256 cycles, or every time its debt is paid if that is longer. When the debt is paid inside the gap,
-each of its writes is served within the rest of one turn, the gap and the next turn, unless a block
-or the head intervenes. Ending the turn as soon as the domain falls below its cap would serve only
-part of its writes and leave the rest for one or two further gaps. The starvation bound of section 7
-is not changed, because the head still sets the direction over a solo turn.
+256 cycles, or every time its debt is paid if that is longer, after each turn that served its set.
+When the debt is paid inside the gap, each of its writes is served within the rest of one turn, the
+gap and the next turn, unless a block or the head intervenes. Ending the turn as soon as the domain
+falls below its cap would serve only part of its writes and leave the rest for one or two further
+gaps. The starvation bound of section 7 is not changed, because the head still sets the direction
+over a solo turn.
 
 6 Shares
 ========
@@ -348,20 +366,29 @@ below 3.
 7 Starvation
 ============
 
-7.1 Oldest starving entry
--------------------------
+7.1 Head
+--------
 
 An entry is starving once it has waited past its domain's threshold (``starving`` from the queue,
-which is never set on a throttled entry). Starving entries are served oldest first across both
-queues and all banks. ``hz_sched_head`` names one entry, the head, which is the oldest live
-starving entry of both queues. It is found in two registered steps. The first takes the oldest
-live starving entry of each queue with its age matrix. The second compares the two with an order
-matrix of 64 by 32 bits, in which bit (r, w) is set when read r entered before write w. The matrix
-is written when an entry's ``pending`` bit rises, and a read and a write that rise together are
-ordered write first, as in the queue. The head is therefore two cycles old. It is dropped as soon
-as the entry is no longer live and starving, and the next head follows two cycles later.
+which is never set on a throttled entry). Starving entries are served one at a time across both
+queues and all banks through ``hz_sched_head``, which names one entry, the head.
 
-The head has the following rights. Younger starving entries keep class 0 of the column pick and
+The head is chosen in two registered steps. The first takes the oldest live starving entry of each
+queue with its age matrix, leaving out the head itself and every entry whose column command is on
+the bus or granted. The second compares the two with an order matrix of 64 by 32 bits, in which bit
+(r, w) is set when read r entered before write w. The matrix is written when an entry's ``pending``
+bit rises, and a read and a write that rise together are ordered write first, as in the queue. When
+no head is held, the winner of the second step becomes the head, two cycles after it was first seen
+starving.
+
+The head is then kept until its column command is granted or it stops being live and starving. In
+the cycle after its column grant the winner of the second step takes over, so no cycle passes
+without a head while an entry is starving. An older entry that starts starving while a head is
+held waits for that head. It does not take the head over, because the rows that the head has
+opened or closed would otherwise be lost. The direction logic registers the next value of the head
+register, so it sees each head in the same cycle as stage 1.
+
+The head has the following rights. The other starving entries keep class 0 of the column pick and
 class 1 of the row pick, but they never override the row-hit-first rule.
 
 .. list-table::
@@ -376,42 +403,107 @@ class 1 of the row pick, but they never override the row-hit-first rule.
    * - row miss
      - its bank is precharged despite queued hits, and the column candidates of the bank are masked
    * - bank closed
-     - only the head may activate the bank
+     - no other entry activates the bank
    * - row hit
-     - no PRE reaches the bank until the head's column command is on the bus
+     - no other entry precharges the bank
+
+Stage 1 applies these rights to the head of its own cycle. Row commands that stage 1 picked before
+an entry was the head are caught in stage 2. An entry can be the head in the cycle after stage 2
+only if it is the next value of the head register or one of the two winners of the first step, so
+``hz_sched_head`` registers the banks in which one of these entries hits and the closed banks that
+one of them needs. Stage 2 drops a PRE to a bank of the first set and an ACT to a bank of the
+second, except the commands of the head of the stage 1 cycle and the ACTs of those entries. A row
+command on the bus in cycle t is therefore checked against every entry that is the head in cycle
+t - 1. An entry that first becomes the head in cycle t can still find its row closed or its bank
+opened to another row by a command on the bus in that cycle, and section 7.2 counts that case.
 
 7.2 Bound
 ---------
 
-The oldest pending request of domain d is served within the bound below, in cycles. The terms use
-the reset timing set and round each rule up to whole cycles.
+The oldest pending request of domain d is served within the bound below, in cycles. Each DRAM rule
+is rounded up to whole cycles, and the values are those of the reset timing set.
 
 .. code-block:: text
 
-   BOUND(d) = STARVE(d) + (RQ_DEPTH + WQ_DEPTH) * ENTRY + MAINT + ABO
+   BOUND(d) = STARVE(d) + START + (RQ_DEPTH + WQ_DEPTH) * ENTRY + MAINT + ABO
 
-   ENTRY = max(TURN, ROW) + HEAD                          = 33 + 3                 =  36
-   TURN  = MODE_HOLD + 4 + (CWL + 8 + tWTR_L)             = 16 + 4 + 10            =  30
-   ROW   = (CWL + 8 + tWR) + tRP + tRCD + 4               = 17 + 6 + 6 + 4         =  33
-   HEAD  = head steps and direction register              = 3
-   MAINT = (CWL + 8 + tWR) + BLOCK_COVER + tRP + tRFC1    = 17 + 3 + 6 + 104       = 130
-   ABO   = 63 + (CWL + 8 + tWR) + 255 + tRP + 4 * tRFM    = 63 + 17 + 255 + 6 + 492 = 833
+   ENTRY = max(TURN, ROW) + 1                              = 44 + 1                 =  45
+   TURN  = MODE_HOLD + 6 + (CWL + 8 + tWTR_L)              = 16 + 6 + 10            =  32
+   ROW   = 15 + (CWL + 8 + tWR) + tRP + tRCD               = 15 + 17 + 6 + 6        =  44
+   START = 2
+   MAINT = (CWL + 8 + tWR) + BLOCK_COVER + tRP + tRFC1     = 17 + 3 + 6 + 104       = 130
+   ABO   = 63 + (CWL + 8 + tWR) + 255 + tRP + 4 * tRFM     = 63 + 17 + 255 + 6 + 492 = 833
 
-ENTRY is the time one head needs: one turnaround, which runs while its bank is closed and opened,
-one close after a write, one activation and the pipeline. An entry that is starving and live can
-only be preceded by heads that entered before it, so at most RQ_DEPTH + WQ_DEPTH - 1 heads come
-ahead of it, and ENTRY is counted once more for its own service. At the reset values the service
-term is 4419 cycles, so the bound is 5443 cycles for the default threshold of 1024.
+ENTRY is the time from the first cycle of one head to the first cycle of the next, which follows
+its column grant by one cycle. ROW covers a head that misses while a column command of another entry
+to its bank is in flight. Stage 1 holds its PRE for 3 cycles until that command is on the bus,
+then the PRE, the ACT and the column command take 4 cycles each from stage 1 to the entry state or
+the grant, one cycle is lost when the previous ACT grant masks the ACT by its bank group, and one
+when the previous column grant masks the column command (section 3.2). TURN covers a head of the
+other direction. The direction may have switched just before the head was known, so the switch to
+the head's direction waits for MODE_HOLD, then 3 cycles pass until the last column command of the
+old direction is on the bus, one is lost to the previous column grant and 2 pass to the grant. The
+two run at the same time, because the head's row commands do not depend on the direction.
+
+START covers the two steps of the head after the entry starts starving. From then on the heads
+follow each other without a gap. Each entry other than the waiting one is the head at most once
+before it, because a head that has been served leaves its slot to a younger entry, and an entry
+younger than the waiting one is chosen only while the waiting one is not yet seen by the first
+step. The waiting entry is therefore served within START + (RQ_DEPTH + WQ_DEPTH) * ENTRY cycles of
+starving. At the reset values the service term is 4320 cycles, so the bound is 6309 cycles for the
+default threshold of 1024, and ``a_starve_bound`` in ``hz_sched`` checks it per domain in
+simulation.
+
+The terms are upper bounds. The DRAM rules of ROW and TURN are added to the pipeline cycles,
+although stage 1 waits for the previous command and for the rule at the same time. A new head
+that finds its row closed by a command on the bus in its first cycle (section 7.1) needs an ACT
+and its column command, which ROW covers.
 
 A throttled entry is outside the bound until its next interval, so its wait restarts when the
 throttle is released. The time in which its rank or bank is blocked for maintenance or an ABO
 episode is not counted, and one maintenance operation and one episode are included once more for
-the commands they hold in flight. The assertion ``a_starve_bound`` in ``hz_sched`` checks the bound
-per domain in simulation, with the wait of every pending entry restarted in every cycle in which it
-is throttled and held in every cycle in which its rank or bank is blocked.
+the commands they hold in flight. ``a_starve_bound`` restarts the wait of every pending entry in
+every cycle in which it is throttled and holds it in every cycle in which its rank or bank is
+blocked.
 
 An entry whose same-block order is not met cannot be the head. Its wait also contains the service
 of the older entry of its block that it waits for, which is bounded by that entry's own domain.
+
+The scheduler harness of the formal verification document counts the wait of a starving entry in
+cooperative cycles only, in which every bank is ready for every command that its state allows and
+nothing is throttled or blocked. STARVE, MAINT, ABO and every DRAM rule are then 0, and the bound
+for N live entries is START + N x ENTRY. The harness counts the cycles from the first cooperative
+cycle in which the entry is starving up to and including its column grant, and ``WAIT_BOUND`` is
+the largest count that the bound allows. The terms are listed below.
+
+.. code-block:: text
+
+   WAIT_BOUND = START + (RQ_SLOTS + WQ_SLOTS) * ENTRY
+   ENTRY      = max(TURN, ROW) + 1
+   TURN       = MODE_HOLD + 6
+   ROW        = 15
+   START      = 2
+
+The table below gives the value at the harness hold time (``MODE_HOLD`` = 4), where TURN is 10 and
+ENTRY is 16. The thresholds ``STARVE_0`` and ``STARVE_1`` and the number of banks ``BANKS_FV`` do
+not enter the bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Harness size
+     - Live entries
+     - ``WAIT_BOUND``
+   * - 1 read, 1 write
+     - 2
+     - 34
+   * - 2 reads, 1 write
+     - 3
+     - 50
+   * - 3 reads, 2 writes
+     - 5
+     - 82
 
 7.3 Periodic mode
 -----------------
@@ -469,6 +561,12 @@ wait of every entry against the bound of section 7. Each test runs on seeds 1 an
    * - row_hit_first
      - a miss waits for the queued hits, a starving miss takes the bank while hits keep arriving
      - pass
+   * - head_row_kept
+     - a read hit becomes the head in the cycles after the write head that opened its row is
+       served, while write mode still lets the miss of a younger read precharge the bank, with
+       readiness from the bank state alone; no row command reaches the bank before the read's
+       column command
+     - pass
    * - dir_high, dir_urgent, dir_starve, dir_cap, dir_idle
      - each write-mode trigger alone, and the return at the low watermark
      - pass
@@ -521,3 +619,9 @@ buffering and sizing but without placement or wire load. The result is 118,700 c
 path of 1.69 ns against the 2.857 ns cycle. That run predates ``hz_sched_head``, the per-domain
 write counts, the solo turn set and the debt of ``hz_sched_dir`` and the head masks, which have not
 been synthesized. The full flow with placement has not been run.
+
+The head register and the kept banks of stage 2 (section 7.1) are new since the last synthesis of
+the full design and have not been synthesized, so no timing figure exists for them. They were
+kept off the pick paths of stage 2, which read the kept banks from registers with one bank lookup
+per entry beside the existing masks. The longest new path runs from the live starving vector
+through the hold test of the head register and the bank decoders into the kept-bank registers.
