@@ -9,77 +9,52 @@ Synthesis and timing
 front end (``syn/config.mk``), keeps the unit hierarchy, and times the netlist at the slow corner
 (``WC``) against the 2857 ps clock of ``syn/constraint.sdc`` with ``syn/timing.tcl``. The RAM
 wrapper ``hz_ram_1r1w`` instantiates the platform's 1R1W register-file macros when
-``HZ_ASAP7_MACROS`` is defined, and ``syn/macros/`` holds simulation models of those macros. Input
-and output ports have a maximum delay of 600 ps and a minimum delay of 50 ps.
+``HZ_ASAP7_MACROS`` is defined, and ``syn/macros/`` holds simulation models of those macros.
+``NUM_CORES`` sets the threads of the synthesis run and defaults to every core.
 
-The timing below is that of the mapped netlist before placement. Clocks are ideal and wires carry
-no parasitics, and the reset net has no buffer tree yet, so the figures are an early check and not
-sign-off. No timing exception is set.
+The constraints give the clock an uncertainty of 50 ps for setup and hold. The following table
+gives the port delays.
 
-2 Results
-=========
+=============  =========  ==============================================================
+Ports          Delay      Reference
+=============  =========  ==============================================================
+Inputs, max    600 ps     ideal clock edge
+Inputs, min    50 ps      clock pin of one flip-flop of the unit under analysis
+Outputs, max   600 ps     ideal clock edge
+Outputs, min   50 ps      ideal clock edge
+=============  =========  ==============================================================
 
-Three ``make synth`` runs were made during this revision's work. The first, before the request queue
-changes below, gave 593,697 cells, of which 48,925 are flip-flops and 23 are register-file macros.
-Every unit met the clock except ``hz_req_queue``, whose worst register path was -3,294 ps. That
-path ran from the read occupancy counts through the read cap compare, the round-robin split pick
-of ``hz_axi_front`` and the new entry's wait and throttle lookups into the follow-wait compare and
-the starving flag of every entry. Its logic alone took 2.26 ns before a net of fanout 736, so
-buffering in layout could not have closed it.
+In a unit layout every input is driven by a flip-flop of another unit on the same clock tree. An
+input delay counted from the ideal edge leaves out that flip-flop's clock insertion delay, while
+the unit's own flip-flops see the propagated clock, so hold repair would pad every input path by
+the whole insertion delay. The minimum input delay is therefore given with ``-reference_pin`` on
+the clock pin of the first positive-edge flip-flop of the unit, which adds the propagated latency
+of that pin at each corner. A fixed value cannot do this, because the insertion delay measured
+after clock tree synthesis ran from 77 ps (``hz_refresh`` at ``BC``) to 220 ps
+(``hz_bank_timing`` at ``WC``), and is above 300 ps in the deeper tree of ``hz_axi_front``. The
+reference pin may be up to the tree's skew (38 ps at ``WC`` in ``hz_bank_timing``) later than the
+real driver, and the clock uncertainty is taken to cover that. Before clock tree synthesis the
+clock is ideal and the reference adds nothing. No timing exception is set.
 
-The request queue now registers the follow vectors and the new requests' domain, throttle and wait,
-and applies the follow minimum and the dependant capture one cycle later. The minimum gives the same
-wait and starving sequence as before, and the dependant's throttle takes the budget and quota
-updates of that cycle, so only the cycle in which a held entry first activates on its dependant's
-pair moves (doc/interface.rst). The read room of each domain is a register. A synthesis of
-``hz_req_queue`` alone, with 1,400 ps of input delay on the enqueue ports, went from -379 ps to
-+1,185 ps on register paths and from -4,527 ps to +285 ps from the enqueue inputs.
+The timing of ``make synth`` is that of the mapped netlist before placement. Clocks are ideal,
+wires carry no parasitics and the reset net has no buffer tree yet, so the figures are an early
+check and not sign-off.
 
-The second run, on the RTL of that time, gave 607,257 cells, of which 49,371 are flip-flops and
-23 are register-file macros. ``hz_axi_front`` failed by -1,725 ps and ``hz_req_queue`` by -984 ps,
-both through one AND gate of ``hz_prac_quota`` that gated the phase bits with the live
-periodic-mode flag and drove 386 loads in the queue and the front end with no buffer (2,315 ps).
-The unit now drives the phase and at-quota bits straight from flops (doc/maintenance.rst), and a
-third run, after that change and the write-cap turn debt of the scheduler, gave the results below:
-609,268 cells, of which 49,499 are flip-flops and 23 are register-file macros. The following table
-gives the registers and the worst slack of each unit at the slow corner before placement.
+2 Full-size synthesis
+=====================
 
-==================  =========  ==========
-Unit                Registers  Slack (ps)
-==================  =========  ==========
-``hz_axi_front``    9,816      +430.0
-``hz_req_queue``    12,343     -30.0
-``hz_sched``        4,000      -110.8
-``hz_refresh``      1,049      +1,056.3
-``hz_bank_timing``  5,237      +1,112.4
-``hz_csr``          7,659      +1,257.3
-``hz_prac``         8,245      +1,526.4
-``hz_dfi_if``       1,173      +1,874.3
-==================  =========  ==========
+``make synth`` was started on revision 35e51b5 with ``NUM_CORES=3`` beside the layout runs of
+section 4.2 and the simulations of other work. It was killed by the kernel when the machine ran
+out of memory, after 1 h 58 min, while ABC mapped the bank timing units. Yosys had reached a peak
+of 2.09 GB at that point, but the run was far from its end, so its full memory need is not known.
+It was not started again, so the full-size design of the final RTL has not been synthesized and
+is not shown to meet timing.
 
-Two paths still failed. In ``hz_sched`` the live domains of the read eligibility logic went into
-the weight sum of the write-cap turn debt in the same cycle (2,899 ps). In ``hz_req_queue`` the reset
-input, with its 600 ps input delay and 727 loads, gated the split requests of the read front end on
-the way into the entries' charged domain (2,829 ps). The scheduler now registers the live domains
-ahead of the weight sum, which delays the debt by one cycle, and the read front end gates its split
-requests with a registered run flag, which holds them for one cycle after reset. These two changes
-have not been synthesized, so the design is not shown to meet timing.
-
-The table below gives the cell count of each unit from an earlier revision, for comparison with the
-small build.
-
-==================  =========  =========
-Unit                Cells      Registers
-==================  =========  =========
-``hz_sched``        106,038    1,033
-``hz_bank_timing``  100,297    5,237
-``hz_req_queue``    92,264     13,295
-``hz_axi_front``    67,048     9,715
-``hz_csr``          49,954     7,298
-``hz_prac``         17,854     3,316
-``hz_dfi_if``       13,546     1,173
-``hz_refresh``      5,810      762
-==================  =========  =========
+The last full-size run, on an older revision (before the registered live domains of the
+write-cap turn debt and the registered run flag of the read split), gave 609,268 cells, of which
+49,499 are flip-flops and 23 are register-file macros, and failed in ``hz_sched`` (-110.8 ps) and
+``hz_req_queue`` (-30.0 ps). Both changes are in the revisions below, but neither has been
+synthesized at full size.
 
 3 Small build
 =============
@@ -104,36 +79,39 @@ counts, and 16 read and 8 write entries are the smallest depths that still hold 
 and write caps of a domain (16 and 8). Smaller values elaborate with width warnings and a wrong
 reset configuration, so they are not used.
 
-The small build of an earlier revision, before the quota unit drove its phase bits from flops and
-before the write-cap turn and credit changes of the scheduler, was synthesized by the first step of
-``make pnr`` and gave 142,307 cells, of which 16,966 are flip-flops and 29 are register-file
-macros. Every unit met the clock before placement at the slow corner. The following table gives
-the worst register slack of each unit and the cells of each unit of an older small build.
+The small build of revision 87e1c12 was synthesized by the first step of ``make pnr`` and timed
+with ``syn/timing.tcl``. It has 145,106 cells, of which 17,570 are flip-flops and 29 are
+register-file macros, and every unit meets the clock before placement at the slow corner. That
+revision holds the final RTL of ``hz_axi_front``, ``hz_bank_timing`` and ``hz_dfi_if`` but not
+the later changes of ``hz_refresh``, ``hz_csr``, ``hz_prac``, ``hz_sched`` and
+``hz_req_queue``. The following table gives the registers and the worst register slack of each
+unit.
 
-==================  ============  ============  ============
-Unit                Slack (ps)    Small build   Full size
-==================  ============  ============  ============
-``hz_axi_front``    +871.8        37,005        67,048
-``hz_csr``          +1,341.1      27,104        49,954
-``hz_req_queue``    +611.4        17,179        92,264
-``hz_bank_timing``  +1,607.3      16,229        100,297
-``hz_sched``        +1,403.6      10,182        106,038
-``hz_dfi_if``       +1,897.8      5,035         13,546
-``hz_refresh``      +1,069.8      3,156         5,810
-``hz_prac``         +1,782.6      3,102         17,854
-==================  ============  ============  ============
+==================  =========  ==========
+Unit                Registers  Slack (ps)
+==================  =========  ==========
+``hz_axi_front``    6,750      +871.7
+``hz_refresh``      423        +980.1
+``hz_req_queue``    2,268      +1,141.6
+``hz_sched``        788        +1,275.2
+``hz_csr``          4,116      +1,341.1
+``hz_bank_timing``  1,137      +1,610.5
+``hz_prac``         1,331      +1,688.2
+``hz_dfi_if``       786        +1,897.8
+==================  =========  ==========
 
-The small build is still three times the 40,000 cells that one layout run can take here, because
-the 512-bit read response FIFO of ``hz_axi_front`` (10,799 cells), the per-domain 64-bit counters
-of ``hz_csr`` and the per-domain AR slots do not depend on the queue depths or the bank count.
-``make pnr`` therefore lays out the small build unit by unit, and every unit is below 40,000 cells.
+The small build is still more than three times the 40,000 cells that one layout run can take
+here, because the 512-bit read path of ``hz_axi_front``, the per-domain 64-bit counters of
+``hz_csr`` and the per-domain AR slots do not depend on the queue depths or the bank count.
+``make pnr`` therefore lays out the small build unit by unit.
 
 4 Layout
 ========
 
 ``make pnr`` runs ``syn/run_pnr.sh``, which uses the stock OpenROAD flow with ``syn/config.mk``
-and ``syn/constraint.sdc`` for every run. ``HZ_REDUCED=1`` selects the small build and
-``HZ_UNIT`` names the top module of the run. The script does the following:
+and ``syn/constraint.sdc`` for every run. ``HZ_REDUCED=1`` selects the small build,
+``HZ_UNIT`` names the top module of the run, ``PNR_UNITS`` selects the units and ``NUM_CORES``
+the threads. The script does the following:
 
 #. It synthesizes the whole small build and simulates the netlist (``syn/gate_sim.sh``).
    Icarus runs ``dv/gate/tb_gate_reset.sv`` with the PDK's own cell models, so every flip-flop
@@ -148,55 +126,135 @@ and ``syn/constraint.sdc`` for every run. ``HZ_REDUCED=1`` selects the small bui
 The check fails when a report or one of its sections is missing, and unless every signal net with
 two or more pins carries a wire, the last iteration of the detailed router ends with no DRC
 violation, and the setup and hold slack at 350 MHz are non-negative at the slow (``WC``) and fast
-(``BC``) corners, with the extracted parasitics of ``6_final.spef``. Every input and output port
-has separate minimum and maximum delays (section 1).
+(``BC``) corners, with the extracted parasitics of ``6_final.spef``.
 
-4.1 Layout results
+Hold is repaired with 5 ps to spare (``HOLD_SLACK_MARGIN``), because repair to zero once left the
+fast corner a fraction of a picosecond short. ``hz_sched`` uses larger clock sink clusters, which
+shorten its tree. ``hz_dfi_if`` has 3,651 pins, which do not fit the perimeter of the die that the
+default utilization of 40 percent gives (1,708 pin positions), so it is laid out at 8 percent
+with the clock sink clusters of ``hz_sched``.
+
+4.1 Clock insertion delay
+-------------------------
+
+The following table gives the clock latency of the flip-flops after clock tree synthesis, read
+with ``report_clock_latency`` from the placed database with estimated parasitics. It is the source
+of the figures in section 1. The range of ``hz_axi_front`` includes its macro clock pins
+(section 4.2).
+
+==================  ========  ==========  ==============  ==============
+Unit                Revision  Tree depth  WC (ps)         BC (ps)
+==================  ========  ==========  ==============  ==============
+``hz_refresh``      35e51b5   3 buffers   144.1 to 165.5  77.3 to 92.4
+``hz_bank_timing``  586b792   4 buffers   182.2 to 220.4  113.5 to 144.9
+``hz_axi_front``    87e1c12   5 buffers   319.8 to 600.5  229.7 to 463.0
+==================  ========  ==========  ==============  ==============
+
+Revision 586b792 gave the minimum input delay a fixed 70 ps of launch insertion delay, below the
+least latency at ``BC`` above. That was not enough. The following table gives the hold repair of
+clock tree synthesis with that constraint and with the reference pin of revision 87e1c12.
+
+==================  ========  =========  ===========  ==============  ============  ==============
+Unit                Revision  Endpoints  Worst (ps)   Buffers         Final (ps)    Result
+==================  ========  =========  ===========  ==============  ============  ==============
+``hz_bank_timing``  586b792   291        -119.6       1,079           +5.0          repaired
+``hz_dfi_if``       586b792   771        -123.2       1,790           -63.8         buffer limit
+``hz_axi_front``    f2a2e19   6,705      -384.0       5,073           -266.0        stopped
+``hz_dfi_if``       87e1c12   710        -26.4        813             +5.0          repaired
+``hz_axi_front``    87e1c12   5,284      -249.9       8,965           -170.3        buffer limit
+==================  ========  =========  ===========  ==============  ============  ==============
+
+Almost every failing endpoint of the fixed-delay runs was a flip-flop or macro pin fed straight
+from an input port. In ``hz_axi_front`` the worst of them were the write data registers of both
+data buffers (``beat_data_r`` and ``ram_wr_data_r``) and the read address pins of the write data
+buffer macros. A register slack of about -305 ps against a 120 ps input delay puts that unit's
+insertion delay above 300 ps at ``WC``. The run was stopped after 1,220 repair iterations,
+because with 6,705 failing endpoints it could not have finished in the time available. The
+placed database of ``hz_bank_timing`` was timed again with the reference pin, which gave input
+hold slack of +129.9 ps at ``WC`` and +59.0 ps at ``BC`` after the repair above, so most of its
+1,079 hold buffers only made up for the fixed delay.
+
+4.2 Read data buffer write port
+-------------------------------
+
+An earlier layout of ``hz_axi_front`` stopped in hold repair at -354 ps on the write data pins of
+the read data buffer macros, which are driven straight from the unit's input ports. The
+register-file macros require 50 ps of hold on their write data, address and enable pins at both
+corners (the ``fakeregfile`` Liberty files), so the macros' own requirement accounts for only
+50 ps of it. In that run the input delay counted from the ideal edge while the macro clock came
+after the whole insertion delay of the unit.
+
+To separate the two causes, revision f2a2e19 wrote the read data buffer from a register beside
+its macros, as the write data buffer already is. The entry still turned present in the cycle of
+the DFI write, so the read latency was unchanged, and that revision passed the ``hz_axi_front``
+unit test (16 of 16 runs, ``make BUILD=build/layout COVERAGE=0 JOBS=2 unit-hz_axi_front``) and
+the 40 runs of the top-level list ``tests_core.list`` with ``COVERAGE=0``. The layout of revision
+87e1c12, which has both that register and the reference pin of section 1, showed that neither
+cause is the main one. The worst hold path before repair ran from the new register to a macro's
+write data pin. The following table gives that path at ``BC``, where it was -249.9 ps.
+
+=========================================  ==========
+Point                                      Time (ps)
+=========================================  ==========
+Register clock pin (five buffers)          259.7
+Data at the macro pin                      312.4
+Macro clock pin (three buffers)            462.4
+Required, with 50 ps uncertainty and hold  562.4
+=========================================  ==========
+
+The clock tree synthesis of the flow builds one tree for the 50 macro clock pins and another for
+the 6,725 flip-flops, and the leaf buffer of the macro tree that drives this macro takes 285.7 ps
+alone. The clock pins of the macros have latencies of 320 to 600 ps at ``WC`` and 230 to 463 ps
+at ``BC``, this macro sees the clock 203 ps after the register at ``BC``, and every path from a flip-flop into a macro fails hold whether or not a register stands in
+front of it. The register was removed again, so the final RTL is that of the earlier revisions.
+Two clock tree settings for the macro sinks, clusters of one macro pin and clusters of two with
+balanced levels (``CTS_ARGS`` on the command line, from the placement of revision 87e1c12),
+made the worst slack before repair -308.9 ps and were not kept. The macro clock tree is the
+open problem of this unit.
+
+4.3 Layout results
 ------------------
 
-The layout runs were made unit by unit on the small build with two threads each, while other jobs
-loaded the machine. ``hz_prac`` and ``hz_sched`` took close to two hours each. ``hz_refresh`` was laid out on an earlier
-revision, and ``hz_prac`` and ``hz_sched`` on the revision before the phase-bit, write-cap turn
-and credit changes, so these layouts do not hold the final RTL of those units. The following table
-gives the checks of ``scripts/check_pnr.py`` for the three units that completed. Every one of them
-passed.
+The layout runs were made unit by unit on the small build with two or three threads each. Other
+work kept the machine's load average between 20 and 48 on eight cores and its free memory near
+zero, so every step took three to five times its usual time.
 
-=================================  ================  ================  ================
-Check                              ``hz_refresh``    ``hz_prac``       ``hz_sched``
-=================================  ================  ================  ================
-Cells after synthesis              not recorded      11,897            12,339
-Signal nets routed                 5,268 of 5,268    14,577 of 14,577  15,796 of 15,796
-Router DRC violations              0                 0                 0
-Setup slack, slow corner (WC)      +378.8 ps         +1,067.0 ps       +625.7 ps
-Hold slack, slow corner (WC)       +24.4 ps          +55.8 ps          +64.0 ps
-Setup slack, fast corner (BC)      +1,374.9 ps       +1,354.7 ps       +1,497.7 ps
-Hold slack, fast corner (BC)       +4.1 ps           +1.0 ps           +3.6 ps
-=================================  ================  ================  ================
+The following table gives the state of each unit. Cells are counted after synthesis, before
+placement. A unit counts as laid out only when ``scripts/check_pnr.py`` passes on its final
+layout.
 
-An earlier run of ``hz_refresh`` with no hold margin ended with -0.4 ps of hold slack at the fast
-corner, and a margin of 20 ps ran out of the hold buffers that the repair may insert, so
-``syn/config.mk`` sets ``HOLD_SLACK_MARGIN`` to 5 ps. The first run of ``hz_sched`` stopped in
-clock tree synthesis when hold repair reached the buffer limit at -25.2 ps. All 649 failing
-endpoints started at an input port, because the input delays of the unit are counted from the
-ideal clock while its flip-flops receive the clock 134 to 175 ps later at the slow corner. Larger
-clock sink clusters for ``hz_sched`` alone (``syn/config.mk``) shortened the tree enough for the
-repair to finish with 2,520 hold buffers.
+==================  ========  ======  =================================================
+Unit                Revision  Cells   Result
+==================  ========  ======  =================================================
+``hz_dfi_if``       87e1c12   5,012   hold repaired in clock tree synthesis, detailed
+                                      routing not finished when the runs ended
+``hz_bank_timing``  586b792   17,047  hold repaired in clock tree synthesis, global
+                                      routing done, detailed routing killed by the
+                                      kernel for lack of memory, not run again
+``hz_axi_front``    87e1c12   41,138  stopped in clock tree synthesis at the hold
+                                      buffer limit (section 4.2)
+``hz_refresh``      f345e27           not finished when the runs ended
+``hz_prac``         none              not laid out
+``hz_csr``          none              not laid out
+``hz_sched``        none              not laid out
+``hz_req_queue``    none              not laid out
+==================  ========  ======  =================================================
 
-The other five units did not complete. ``hz_bank_timing`` passed clock tree synthesis and global
-routing (no overflow, no setup or hold violation after repair) and was stopped before detailed
-routing. ``hz_axi_front`` was stopped in the hold repair of clock tree synthesis, in which the worst
-hold slack at the write-data pins of the read data buffer macros had moved only from -407 ps to
--354 ps after about 2,000 repair iterations. ``hz_req_queue`` and ``hz_csr`` were not laid out.
-``hz_dfi_if`` has 3,651 pins, which do not fit the perimeter of the die that the default
-utilization of 40 percent gives (1,708 pin positions). A run at 8 percent utilization with the
-clock sink clusters of ``hz_sched``, both given on the command line, placed the design and then
-stopped in the hold repair of clock tree synthesis at the buffer limit: 786 endpoints, the worst
-moving from -216 ps to -151 ps with 1,790 hold buffers, all at registers fed straight from input
-ports. The unit constraints count the input delays from the ideal clock, so such a unit needs hold
-buffers that a whole-chip layout would not need. Modelling the clock insertion delay in the unit
-input delays is the fix that was not made.
+The restructured ``hz_prac``, ``hz_csr`` and ``hz_refresh`` and the scheduler change were merged
+while these runs were under way. ``hz_prac``, ``hz_csr`` and ``hz_sched`` were not laid out,
+because a run of their size takes two hours or more on this machine, and the change of
+``hz_req_queue`` had not been merged when the runs ended. The RTL of ``hz_dfi_if`` and
+``hz_bank_timing`` did not change, and the cell count of ``hz_axi_front`` includes the register
+of section 4.2, which the final RTL does not have.
 
-The small build of the revision given in section 3 passed both netlist simulations of section 4:
-every control output was known in all 64 cycles after reset from X in Icarus, and ``single_rw``
-passed in Verilator. The top-level testbench and its reference model follow the geometry of
-``hz_pkg``, which the netlist test needs. The netlists of the final RTL have not been simulated.
+Layouts of older revisions, before the RTL changes and the constraint of section 1, passed every
+check for ``hz_refresh`` (WC setup +378.8 ps, BC hold +4.1 ps), ``hz_prac`` (+1,067.0 ps and
++1.0 ps) and ``hz_sched`` (+625.7 ps and +3.6 ps). Those figures do not hold for the final RTL.
+
+4.4 Netlist simulation
+----------------------
+
+The reset check of ``syn/gate_sim.sh`` passed on the small-build netlist of revision 87e1c12:
+every control output was known in all 64 cycles after reset from X in Icarus. The Verilator run
+of ``single_rw`` on that netlist had not finished building when the runs ended, and the netlist
+of the final RTL (revision f345e27) had not been simulated.
