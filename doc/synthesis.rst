@@ -44,11 +44,11 @@ check and not sign-off.
 =====================
 
 ``make synth`` was started on revision 35e51b5 with ``NUM_CORES=3`` beside the layout runs of
-section 4.2 and the simulations of other work. It was killed by the kernel when the machine ran
-out of memory, after 1 h 58 min, while ABC mapped the bank timing units. Yosys had reached a peak
-of 2.09 GB at that point, but the run was far from its end, so its full memory need is not known.
-It was not started again, so the full-size design of the final RTL has not been synthesized and
-is not shown to meet timing.
+section 4.3 and the simulations of other work. Yosys was killed by signal 9 after 1 h 58 min, while
+ABC was mapping the bank timing units and the machine's free memory was near zero. Its peak by then
+was 2.09 GB, before the end of technology mapping, so the full memory need of the run is not known.
+It was not started again, so the full-size design of the final RTL has not been synthesized and is
+not shown to meet timing.
 
 The last full-size run, on an older revision (before the registered live domains of the
 write-cap turn debt and the registered run flag of the read split), gave 609,268 cells, of which
@@ -202,15 +202,16 @@ Macro clock pin (three buffers)            462.4
 Required, with 50 ps uncertainty and hold  562.4
 =========================================  ==========
 
-The clock tree synthesis of the flow builds one tree for the 50 macro clock pins and another for
-the 6,725 flip-flops, and the leaf buffer of the macro tree that drives this macro takes 285.7 ps
-alone. The clock pins of the macros have latencies of 320 to 600 ps at ``WC`` and 230 to 463 ps
-at ``BC``, this macro sees the clock 203 ps after the register at ``BC``, and every path from a flip-flop into a macro fails hold whether or not a register stands in
-front of it. The register was removed again, so the final RTL is that of the earlier revisions.
-Two clock tree settings for the macro sinks, clusters of one macro pin and clusters of two with
-balanced levels (``CTS_ARGS`` on the command line, from the placement of revision 87e1c12),
-made the worst slack before repair -308.9 ps and were not kept. The macro clock tree is the
-open problem of this unit.
+The clock tree synthesis of the flow builds one tree for the 50 macro clock pins and another for the
+6,725 flip-flops, and the leaf buffer of the macro tree that drives this macro takes 285.7 ps alone.
+The clock latencies of the unit span 320 to 600 ps at ``WC`` and 230 to 463 ps at ``BC``, with macro
+clock pins at both ends, and this macro sees the clock 203 ps after the register at ``BC``. Paths
+from flip-flops into the macros therefore fail hold whether or not a register stands in front of
+them, so the register was removed again and the final RTL is that of the earlier revisions. Two
+clock tree settings for the macro sinks, clusters of one macro pin and clusters of two with balanced
+levels (``CTS_ARGS`` on the command line, from the placement of revision 87e1c12), made the worst
+slack before repair -308.9 ps and were not kept. The macro clock tree is the open problem of this
+unit.
 
 4.3 Layout results
 ------------------
@@ -229,8 +230,9 @@ Unit                Revision  Cells   Result
 ``hz_dfi_if``       87e1c12   5,012   hold repaired in clock tree synthesis, detailed
                                       routing not finished when the runs ended
 ``hz_bank_timing``  586b792   17,047  hold repaired in clock tree synthesis, global
-                                      routing done, detailed routing killed by the
-                                      kernel for lack of memory, not run again
+                                      routing done, detailed routing killed by
+                                      signal 9 with the memory exhausted, not run
+                                      again
 ``hz_axi_front``    87e1c12   41,138  stopped in clock tree synthesis at the hold
                                       buffer limit (section 4.2)
 ``hz_refresh``      f345e27           not finished when the runs ended
