@@ -150,18 +150,21 @@ Unit                Revision  Tree depth  WC (ps)         BC (ps)
 ``hz_axi_front``    87e1c12   5 buffers   319.8 to 600.5  229.7 to 463.0
 ==================  ========  ==========  ==============  ==============
 
-Revision 586b792 gave the minimum input delay a fixed 70 ps of launch insertion delay, below the
-least latency at ``BC`` above. That was not enough. The following table gives the hold repair of
-clock tree synthesis with that constraint and with the reference pin of revision 87e1c12.
+Revision 35e51b5 counted the minimum input delay of 50 ps from the ideal edge, and revision
+586b792 added a fixed 70 ps of launch insertion delay, below the least latency at ``BC`` above.
+Neither was enough. The following table gives the hold repair of clock tree synthesis with those
+constraints and with the reference pin of revisions 87e1c12 and f345e27.
 
 ==================  ========  =========  ===========  ==============  ============  ==============
 Unit                Revision  Endpoints  Worst (ps)   Buffers         Final (ps)    Result
 ==================  ========  =========  ===========  ==============  ============  ==============
+``hz_refresh``      35e51b5   354        -137.2       696             +5.2          repaired
 ``hz_bank_timing``  586b792   291        -119.6       1,079           +5.0          repaired
 ``hz_dfi_if``       586b792   771        -123.2       1,790           -63.8         buffer limit
 ``hz_axi_front``    f2a2e19   6,705      -384.0       5,073           -266.0        stopped
 ``hz_dfi_if``       87e1c12   710        -26.4        813             +5.0          repaired
 ``hz_axi_front``    87e1c12   5,284      -249.9       8,965           -170.3        buffer limit
+``hz_refresh``      f345e27   38         -4.7         38              +5.0          repaired
 ==================  ========  =========  ===========  ==============  ============  ==============
 
 Almost every failing endpoint of the fixed-delay runs was a flip-flop or macro pin fed straight
