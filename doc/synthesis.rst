@@ -79,24 +79,22 @@ counts, and 16 read and 8 write entries are the smallest depths that still hold 
 and write caps of a domain (16 and 8). Smaller values elaborate with width warnings and a wrong
 reset configuration, so they are not used.
 
-The small build of revision 87e1c12 was synthesized by the first step of ``make pnr`` and timed
-with ``syn/timing.tcl``. It has 145,106 cells, of which 17,570 are flip-flops and 29 are
+The small build of revision f345e27 was synthesized with the first step of ``make pnr`` and timed
+with ``syn/timing.tcl``. It has 147,501 cells, of which 17,093 are flip-flops and 29 are
 register-file macros, and every unit meets the clock before placement at the slow corner. That
-revision holds the final RTL of ``hz_axi_front``, ``hz_bank_timing`` and ``hz_dfi_if`` but not
-the later changes of ``hz_refresh``, ``hz_csr``, ``hz_prac``, ``hz_sched`` and
-``hz_req_queue``. The following table gives the registers and the worst register slack of each
-unit.
+revision holds the final RTL of every unit except the pending change of ``hz_req_queue``. The
+following table gives the registers and the worst register slack of each unit.
 
 ==================  =========  ==========
 Unit                Registers  Slack (ps)
 ==================  =========  ==========
-``hz_axi_front``    6,750      +871.7
-``hz_refresh``      423        +980.1
-``hz_req_queue``    2,268      +1,141.6
-``hz_sched``        788        +1,275.2
-``hz_csr``          4,116      +1,341.1
-``hz_bank_timing``  1,137      +1,610.5
-``hz_prac``         1,331      +1,688.2
+``hz_refresh``      417        +954.8
+``hz_axi_front``    6,233      +966.2
+``hz_req_queue``    2,268      +1,135.8
+``hz_csr``          4,116      +1,335.9
+``hz_sched``        834        +1,370.6
+``hz_bank_timing``  1,137      +1,606.5
+``hz_prac``         1,331      +1,726.5
 ``hz_dfi_if``       786        +1,897.8
 ==================  =========  ==========
 
@@ -219,26 +217,43 @@ unit.
 4.3 Layout results
 ------------------
 
-The layout runs were made unit by unit on the small build with two or three threads each. Other
-work kept the machine's load average between 20 and 48 on eight cores and its free memory near
-zero, so every step took three to five times its usual time.
+The layout runs were made unit by unit on the small build with two or three threads each, with the
+flow commands of ``syn/run_pnr.sh`` (the layout step of ``make pnr`` with ``PNR_UNITS`` set to the
+unit) on a copy of the named revision. Other work kept the machine's load average between 20 and 48
+on eight cores and its free memory near zero, so every step took three to five times its usual time.
 
-The following table gives the state of each unit. Cells are counted after synthesis, before
-placement. A unit counts as laid out only when ``scripts/check_pnr.py`` passes on its final
-layout.
+Two units passed every check of ``scripts/check_pnr.py``. The following table gives their
+figures, with the cells counted after synthesis and the run time of the flow from synthesis to
+the final report.
+
+=================================  ================  ================
+Check                              ``hz_refresh``    ``hz_dfi_if``
+=================================  ================  ================
+Revision                           f345e27           87e1c12
+Cells after synthesis              4,612             5,012
+Signal nets routed                 4,758 of 4,758    10,530 of 10,530
+Router DRC violations              0                 0
+Setup slack, slow corner (WC)      +294.5 ps         +1,155.0 ps
+Hold slack, slow corner (WC)       +15.3 ps          +19.0 ps
+Setup slack, fast corner (BC)      +1,325.0 ps       +1,362.3 ps
+Hold slack, fast corner (BC)       +3.8 ps           +0.3 ps
+Run time                           13 min            61 min
+=================================  ================  ================
+
+The RTL of ``hz_dfi_if`` and the layout settings did not change after revision 87e1c12, so both
+layouts hold the final RTL and constraints of their units. The following table gives the state of
+the other units.
 
 ==================  ========  ======  =================================================
 Unit                Revision  Cells   Result
 ==================  ========  ======  =================================================
-``hz_dfi_if``       87e1c12   5,012   hold repaired in clock tree synthesis, detailed
-                                      routing not finished when the runs ended
-``hz_bank_timing``  586b792   17,047  hold repaired in clock tree synthesis, global
-                                      routing done, detailed routing killed by
-                                      signal 9 with the memory exhausted, not run
-                                      again
+``hz_bank_timing``  586b792   17,047  hold repaired in clock tree synthesis with the
+                                      fixed-delay constraint, global routing done,
+                                      first detailed routing killed by signal 9 with
+                                      the memory exhausted, second not finished when
+                                      the runs ended
 ``hz_axi_front``    87e1c12   41,138  stopped in clock tree synthesis at the hold
                                       buffer limit (section 4.2)
-``hz_refresh``      f345e27           not finished when the runs ended
 ``hz_prac``         none              not laid out
 ``hz_csr``          none              not laid out
 ``hz_sched``        none              not laid out
@@ -259,7 +274,8 @@ check for ``hz_refresh`` (WC setup +378.8 ps, BC hold +4.1 ps), ``hz_prac`` (+1,
 4.4 Netlist simulation
 ----------------------
 
-The reset check of ``syn/gate_sim.sh`` passed on the small-build netlist of revision 87e1c12:
-every control output was known in all 64 cycles after reset from X in Icarus. The Verilator run
-of ``single_rw`` on that netlist had not finished building when the runs ended, and the netlist
-of the final RTL (revision f345e27) had not been simulated.
+Both checks of ``syn/gate_sim.sh`` passed on the small-build netlist of revision 87e1c12: every
+control output was known in all 64 cycles after reset from X in Icarus, and ``single_rw`` passed
+in Verilator. That netlist still has the register of section 4.2. On the netlist of revision
+f345e27, which has the final RTL except the pending change of ``hz_req_queue``, the reset check
+passed, and the Verilator run of ``single_rw`` had not finished when the runs ended.
