@@ -10,12 +10,14 @@ VERILATOR  ?= verilator
 CORES      := $(shell nproc)
 PAR        ?= $(shell echo $$(( $(CORES) > 4 ? 4 : ($(CORES) > 1 ? $(CORES) / 2 : 1) )))
 JOBS       ?= $(shell echo $$(( $(CORES) / $(PAR) > 0 ? $(CORES) / $(PAR) : 1 )))
-# The top-level build outlasts the unit builds, so it takes every core
+# The top-level build and its tests take longest, so they start first and
+# the unit builds share the remaining job slots
 TOP_JOBS   ?= $(CORES)
 
 VFLAGS     := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique \
-              -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+              -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
+              -MAKEFLAGS "-f $(abspath scripts/sim_build.mk)"
 
 # The test binaries carry line, branch and cover-point coverage, so that one
 # build and one run serve both make test and make coverage
@@ -74,7 +76,7 @@ elab:
 test:
 	rm -rf $(BUILD)/results $(COV_DIR)
 	mkdir -p $(HZ_COV_DIR)
-	$(MAKE) --no-print-directory -k -j $(PAR) test-unit test-top; \
+	$(MAKE) --no-print-directory -k -j $(PAR) test-top test-unit; \
 	python3 scripts/summary.py $(BUILD)/results
 
 test-unit: $(addprefix unit-,$(UNITS))
