@@ -10,6 +10,10 @@ out="$(mkdir -p "$1" && cd "$1" && pwd)"
 shift
 units=" $* "
 table="$root/dv/mutants/mutants.tsv"
+
+# Every copy compiles through one cache, so a mutant recompiles only the
+# generated files that its changed line reaches
+export CCACHE_DIR="${CCACHE_DIR:-$out/ccache}"
 report="$out/report.txt"
 : > "$report"
 

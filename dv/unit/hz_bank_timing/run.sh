@@ -34,8 +34,8 @@ assert_refsb_after_act 14 assert:a_refsb_legal
 run_one() {
   local name=$1 seed=$2 want=$3
   local log="$logs/${name}_${seed}.log"
-  "$binary" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    > "$log" 2>&1
+  timeout 600 "$binary" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 > "$log" 2>&1
   if [[ $want == pass ]]; then
     if grep -q "^PASS $name" "$log"; then
       echo "PASS ${name}_${seed}"

@@ -37,8 +37,8 @@ for entry in "${tests[@]}"; do
   read -r name extra <<< "$entry"
   log="$(dirname "$results")/tb_dram_${name}.log"
   # shellcheck disable=SC2086
-  "$binary" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    $extra > "$log" 2>&1
+  timeout 120 "$binary" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 $extra > "$log" 2>&1
   line=$(grep -E "^(PASS|FAIL) $name( |$)" "$log" | tail -1)
   [ -n "$line" ] || line="FAIL $name no verdict"
   echo "$line" >> "$results"
