@@ -8,10 +8,13 @@ RTL_F      := rtl/hz_ddr5_mc.f
 TOP        := hz_ddr5_mc
 VERILATOR  ?= verilator
 CORES      := $(shell nproc)
-PAR        ?= $(shell echo $$(( $(CORES) > 4 ? 4 : ($(CORES) > 1 ? $(CORES) / 2 : 1) )))
-JOBS       ?= $(shell echo $$(( $(CORES) / $(PAR) > 0 ? $(CORES) / $(PAR) : 1 )))
-# The top-level build and its tests take longest, so they start first and
-# the unit builds share the remaining job slots
+# Jobs of a build outside make test, such as a mutant's, of which up to
+# CORES run at once
+JOBS       ?= $(shell echo $$(( $(CORES) > 4 ? $(CORES) / 4 : ($(CORES) > 1 ? 2 : 1) )))
+# The C++ compiles of every simulation build in make test draw on the job
+# server of that make, so its job count, not JOBS or TOP_JOBS, bounds them.
+# It is the core count, and the top-level build, which takes longest with its
+# tests, starts first.
 TOP_JOBS   ?= $(CORES)
 
 VFLAGS     := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -76,7 +79,7 @@ elab:
 test:
 	rm -rf $(BUILD)/results $(COV_DIR)
 	mkdir -p $(HZ_COV_DIR)
-	$(MAKE) --no-print-directory -k -j $(PAR) test-top test-unit; \
+	$(MAKE) --no-print-directory -k -j $(CORES) test-top test-unit; \
 	python3 scripts/summary.py $(BUILD)/results
 
 test-unit: $(addprefix unit-,$(UNITS))
