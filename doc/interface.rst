@@ -322,25 +322,46 @@ whose row is open in its bank needs no ACT and is never held. A held request nev
 starving.
 
 A held request with a dependant activates on the dependant's pair instead, so that another
-domain's request ordered behind it by same-block order does not wait for the held domain. The
-rule is exact:
+domain's request ordered behind it by same-block order does not wait for the held domain. A pair is
+held in a cycle when a request of that pair that needs an ACT would be held in that cycle by one of
+the three causes. The exemption of a long write burst does not count for a dependant. The rule is
+exact:
 
-* The dependant of a request is the first later request to the same 64-byte block from another
-  domain, counted in queue order (a write ahead of a read that enters in the same cycle), that
-  enters while the request's column command has not issued. Error reads are never dependants.
-  Every such request is ordered behind the request, directly or through requests between them.
-* The dependant is fixed when it enters. Later requests to the block are not considered, even
-  when the dependant's own pair is held. The request takes its dependant one cycle after the
-  dependant enters the queue, so it activates on the dependant's pair from the second cycle after
-  that entry at the earliest.
-* While the request is held and the dependant's pair is held by none of the three causes, the
-  request is not held. Its PRE and ACT carry the dependant's domain in the trace field, and the ACT
-  counts against the dependant's (domain, bank) pair and in the dependant's ``ACT`` counter. The
-  dependant's exemption as part of a long write burst does not count.
-* While the dependant's pair is held as well, the request stays held until either pair is
-  released.
-* The arrangement ends when the request's column command issues. The dependant's same-block
-  link is satisfied by the column command of the request it names, as for every link.
+* The candidates of a request are the later requests to the same 64-byte block from other domains,
+  counted in queue order (a write ahead of a read that enters in the same cycle), that enter while
+  the request's column command has not issued. Error reads are never candidates. Every candidate
+  is ordered behind the request, directly or through requests between them.
+* A candidate that enters in cycle c is considered once, in cycle c + 1, against the pair states of
+  cycle c + 2. It becomes the dependant when the request has no dependant, or when the dependant's
+  pair is held and the candidate's pair is not. Otherwise it is dropped and never considered again.
+  Two candidates of one cycle are considered in queue order, so the second is compared with the
+  outcome of the first. The new dependant is in force from cycle c + 2, the second cycle after the
+  candidate entered.
+* While the request is held and the dependant's pair is not, the request is not held. Its PRE and
+  ACT carry the dependant's domain in the trace field, and the ACT counts against the dependant's
+  (domain, bank) pair and in the dependant's ``ACT`` counter.
+* While the dependant's pair is held as well, the request stays held. It is released when its own
+  pair or its dependant's pair is released, or from cycle c + 2 when a candidate that enters in
+  cycle c with its pair not held replaces the dependant. A candidate that was dropped while the
+  dependant's pair was free is not recalled when that pair becomes held later, so the request can
+  be held while an earlier candidate's pair is free.
+* A candidate of the dependant's own domain shares its pair, because the block fixes the bank, and
+  never replaces it.
+* The arrangement ends when the request's column command issues. The dependant's same-block link
+  is satisfied by the column command of the request it names, as for every link.
+
+The following table gives examples for a request R of domain 0 whose own pair is held, with
+candidates A, B and C of domains 1, 2 and 3 that enter in that order in different cycles.
+
+=====================================================  ============================================
+Pair states                                            Pair charged for the ACT of R
+=====================================================  ============================================
+A free when considered, stays free                     Domain 1 from two cycles after A entered
+A held when considered, B free when considered         Domain 2 from two cycles after B entered
+A free, B free, A held later, C free when considered   None from A's hold, domain 3 from two cycles
+                                                       after C entered
+A held and B held when considered, A released later    Domain 1 from A's release
+=====================================================  ============================================
 
 A request that is not held always activates on its own pair, so domains gain no ACTs beyond their
 own budgets by sharing blocks. A request's starvation threshold also never expires later than that
