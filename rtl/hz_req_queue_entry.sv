@@ -103,6 +103,15 @@ module hz_req_queue_entry
   logic                     dep_valid_nxt;
   domain_t                  dep_domain_nxt;
   throttle_t                dep_throttle_nxt;
+  throttle_t                dep_throttle_now;
+  throttle_t                wr_new_throttle;
+  throttle_t                rd_new_throttle;
+  logic                     take_wr;
+  logic                     take_rd;
+  logic                     dep_free;
+  logic                     wr_new_free;
+  logic                     rd_new_free;
+  domain_t                  lender;
 
   // Registered view for the scheduler
   logic                     blocked_r;
@@ -188,6 +197,40 @@ module hz_req_queue_entry
     return next;
   endfunction
 
+  // Candidate dependants, all with this cycle's broadcasts applied
+  assign dep_throttle_now = throttle_update(dep_throttle_r, dep_domain_r);
+  assign wr_new_throttle  = throttle_update(i_wr_new.throttle, i_wr_new.domain);
+  assign rd_new_throttle  = throttle_update(i_rd_new.throttle, i_rd_new.domain);
+
+  // A new entry of another domain becomes the dependant when there is none,
+  // or when the dependant's pair is held and its own is not. The write goes
+  // first, so the read is weighed against the outcome of the write.
+  always_comb begin
+    take_wr = valid_r && dep_wr && (!dep_valid_r || ((|dep_throttle_now) && !(|wr_new_throttle)));
+    if (take_wr) begin
+      take_rd = valid_r && dep_rd && (|wr_new_throttle) && !(|rd_new_throttle);
+    end else begin
+      take_rd = valid_r && dep_rd && (!dep_valid_r || ((|dep_throttle_now) && !(|rd_new_throttle)));
+    end
+  end
+
+  // The dependant after replacement is free exactly when one of the three
+  // is, and then it is the first free one. Both are formed in parallel to
+  // keep the replacement off the blocked and charge paths.
+  assign dep_free    = dep_valid_r && !(|dep_throttle_now);
+  assign wr_new_free = valid_r && dep_wr && !(|wr_new_throttle);
+  assign rd_new_free = valid_r && dep_rd && !(|rd_new_throttle);
+
+  always_comb begin
+    if (dep_free) begin
+      lender = dep_domain_r;
+    end else if (wr_new_free) begin
+      lender = i_wr_new.domain;
+    end else begin
+      lender = i_rd_new.domain;
+    end
+  end
+
   // ===========================================================================
   // Next state
   // ===========================================================================
@@ -261,19 +304,21 @@ module hz_req_queue_entry
 
       // Throttle of the own pair and of the dependant's pair
       throttle_nxt     = throttle_update(throttle_r, domain_r);
-      dep_throttle_nxt = throttle_update(dep_throttle_r, dep_domain_r);
+      dep_throttle_nxt = dep_throttle_now;
       if (i_exempt_clear) begin
         exempt_nxt = 1'b0;
       end
 
-      // First entry of another domain to join the block behind this one.
-      // It entered last cycle, so its throttle takes this cycle's broadcasts
-      // here, as its own entry does.
-      if (valid_r && !dep_valid_r && (dep_wr || dep_rd)) begin
+      // Dependant replacement. The new entries entered last cycle, so their
+      // throttles take this cycle's broadcasts here, as their own entries do.
+      if (take_rd) begin
         dep_valid_nxt    = 1'b1;
-        dep_domain_nxt   = dep_wr ? i_wr_new.domain : i_rd_new.domain;
-        dep_throttle_nxt = dep_wr ? throttle_update(i_wr_new.throttle, i_wr_new.domain) :
-                                    throttle_update(i_rd_new.throttle, i_rd_new.domain);
+        dep_domain_nxt   = i_rd_new.domain;
+        dep_throttle_nxt = rd_new_throttle;
+      end else if (take_wr) begin
+        dep_valid_nxt    = 1'b1;
+        dep_domain_nxt   = i_wr_new.domain;
+        dep_throttle_nxt = wr_new_throttle;
       end
       if (i_free) begin
         dep_valid_nxt = 1'b0;
@@ -300,9 +345,9 @@ module hz_req_queue_entry
       starving_nxt = 1'b0;
     end else begin
       own_held     = (throttle_nxt.budget && !exempt_nxt) || throttle_nxt.quota || throttle_nxt.off;
-      dep_open     = dep_valid_nxt && !(|dep_throttle_nxt);
+      dep_open     = !i_free && (dep_free || wr_new_free || rd_new_free);
       blocked_nxt  = own_held && !dep_open;
-      charge_nxt   = (own_held && dep_open) ? dep_domain_nxt : domain_nxt;
+      charge_nxt   = (own_held && dep_open) ? lender : domain_nxt;
       starving_nxt = pending_nxt && !blocked_nxt && wait_out;
     end
   end
@@ -411,6 +456,28 @@ module hz_req_queue_entry
   a_dep_other_domain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                           dep_valid_r |-> (dep_domain_r != domain_r));
+
+  // The parallel lender view agrees with the replacement
+  a_lender :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !i_alloc |-> (dep_open == (dep_valid_nxt && !(|dep_throttle_nxt))) &&
+                   (!dep_open || (lender == dep_domain_nxt)));
+
+  // A dependant gives way only from a held pair to a free one
+  a_dep_replaced_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !i_alloc && !i_free && dep_valid_r && (take_wr || take_rd) |->
+                   (|dep_throttle_now) && !(|dep_throttle_nxt));
+
+  // A new entry of the dependant's domain has the same pair and the same state
+  a_dep_pair_agrees_wr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   valid_r && dep_valid_r && dep_wr && (i_wr_new.domain == dep_domain_r) |->
+                   (wr_new_throttle == dep_throttle_now));
+  a_dep_pair_agrees_rd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   valid_r && dep_valid_r && dep_rd && (i_rd_new.domain == dep_domain_r) |->
+                   (rd_new_throttle == dep_throttle_now));
 
   // Starving follows the wait count
   a_wait_out :

@@ -6,7 +6,7 @@ set -u
 binary=$1
 results=$2
 
-tests="links_raw links_war_waw links_same_cycle r5_reuse row_state throttle quota borrow boundary caps age starve random_mix reset_mid"
+tests="links_raw links_war_waw links_same_cycle r5_reuse row_state throttle quota borrow dep_first_held dep_second_held dep_late_hold boundary caps age starve random_mix reset_mid"
 seeds="1 2"
 
 for test in $tests; do

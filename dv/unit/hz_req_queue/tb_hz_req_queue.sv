@@ -158,8 +158,12 @@ module tb_hz_req_queue;
     longint           deadline;
     bit               dep_valid;
     int               dep_domain;
-    bit               dep_seen;
-    int               dep_seen_domain;
+    int               seen_count;
+    int               seen_domain_0;
+    int               seen_domain_1;
+    int               weigh_count;
+    int               weigh_domain_0;
+    int               weigh_domain_1;
   } model_entry_t;
 
   model_entry_t              rq_m        [ RQ_DEPTH];
@@ -609,14 +613,17 @@ module tb_hz_req_queue;
     end
   endfunction
 
-  // Older pending entries of the new entry's block take it as a dependant if
-  // it is the first of another domain, and starve no later than it. The
-  // dependant is taken one cycle after it enters.
+  // Older pending entries of the new entry's block note it as a candidate
+  // dependant if it is of another domain, and starve no later than it
   function automatic void note_entry(ref model_entry_t e, model_entry_t n);
     if (e.valid && !e.err && !e.issued && (e.addr == n.addr) && (e.seq < n.seq)) begin
-      if (!e.dep_valid && !e.dep_seen && (e.domain != n.domain)) begin
-        e.dep_seen        = 1'b1;
-        e.dep_seen_domain = n.domain;
+      if (e.domain != n.domain) begin
+        if (e.seen_count == 0) begin
+          e.seen_domain_0 = n.domain;
+        end else begin
+          e.seen_domain_1 = n.domain;
+        end
+        e.seen_count++;
       end
       if (n.deadline < e.deadline) begin
         e.deadline = n.deadline;
@@ -633,20 +640,45 @@ module tb_hz_req_queue;
     end
   endfunction
 
-  function automatic void take_dependant(ref model_entry_t e);
-    if (e.dep_seen && e.valid && !e.dep_valid) begin
+  // Candidates noted last cycle are weighed in queue order against the pair
+  // states that follow this cycle's broadcasts. A candidate replaces a
+  // dependant whose pair is held when its own pair is free.
+  function automatic model_entry_t weigh_candidate(model_entry_t e, int domain);
+    int bank;
+    bank = bank_of(e.addr);
+    if (!e.dep_valid || (pair_held(e.dep_domain, bank, 0) && !pair_held(domain, bank, 0))) begin
       e.dep_valid  = 1'b1;
-      e.dep_domain = e.dep_seen_domain;
+      e.dep_domain = domain;
     end
-    e.dep_seen = 1'b0;
+    return e;
+  endfunction
+
+  function automatic model_entry_t weigh_candidates(model_entry_t e);
+    if (e.valid) begin
+      if (e.weigh_count > 0) begin
+        e = weigh_candidate(e, e.weigh_domain_0);
+      end
+      if (e.weigh_count > 1) begin
+        e = weigh_candidate(e, e.weigh_domain_1);
+      end
+    end
+    e.weigh_count = 0;
+    return e;
+  endfunction
+
+  function automatic void hold_candidates(ref model_entry_t e);
+    e.weigh_count    = e.seen_count;
+    e.weigh_domain_0 = e.seen_domain_0;
+    e.weigh_domain_1 = e.seen_domain_1;
+    e.seen_count     = 0;
   endfunction
 
   function automatic void model_update();
     for (int e = 0; e < RQ_DEPTH; e++) begin
-      take_dependant(rq_m[e]);
+      hold_candidates(rq_m[e]);
     end
     for (int e = 0; e < WQ_DEPTH; e++) begin
-      take_dependant(wq_m[e]);
+      hold_candidates(wq_m[e]);
     end
     if (st.wr_v) begin
       wq_m[taken_wr] = '{
@@ -661,8 +693,12 @@ module tb_hz_req_queue;
           deadline: cycle + longint'(dom_cfg[st.wr_d].starve),
           dep_valid: 1'b0,
           dep_domain: 0,
-          dep_seen: 1'b0,
-          dep_seen_domain: 0
+          seen_count: 0,
+          seen_domain_0: 0,
+          seen_domain_1: 0,
+          weigh_count: 0,
+          weigh_domain_0: 0,
+          weigh_domain_1: 0
       };
       seq_count++;
       note_newcomer(wq_m[taken_wr]);
@@ -680,8 +716,12 @@ module tb_hz_req_queue;
           deadline: cycle + longint'(dom_cfg[st.rd_d].starve),
           dep_valid: 1'b0,
           dep_domain: 0,
-          dep_seen: 1'b0,
-          dep_seen_domain: 0
+          seen_count: 0,
+          seen_domain_0: 0,
+          seen_domain_1: 0,
+          weigh_count: 0,
+          weigh_domain_0: 0,
+          weigh_domain_1: 0
       };
       seq_count++;
       if (!st.rd_err) begin
@@ -740,6 +780,13 @@ module tb_hz_req_queue;
     end
     if (st.off_v) begin
       off_m[st.off_idx] = !off_m[st.off_idx];
+    end
+
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      rq_m[e] = weigh_candidates(rq_m[e]);
+    end
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      wq_m[e] = weigh_candidates(wq_m[e]);
     end
   endfunction
 
@@ -1473,7 +1520,9 @@ module tb_hz_req_queue;
     col_cmd(1'b1, w_a, 1'b0);
     expect_true(rq_entry[r_v].order_ok, "dependant still held after the write issued");
 
-    // Throttled read of domain 2, then a write of domain 7 and one of 9
+    // Throttled read of domain 2, then a write of domain 7 and one of 9. The
+    // boundary frees domain 7's pair in the cycle in which the write of 9 is
+    // weighed, so 7 stays the dependant.
     at_budget_m[2*NUM_BANKS+BANK_B] = 1'b1;
     at_budget_m[7*NUM_BANKS+BANK_B] = 1'b1;
     enq_read(addr_y, 2, r_a);
@@ -1482,7 +1531,7 @@ module tb_hz_req_queue;
     expect_true(rq_entry[r_a].throttle && (int'(rq_entry[r_a].charge) == 2),
                 "read borrowed from a held pair");
     enq_write(addr_y, 9, w_v);
-    expect_true(rq_entry[r_a].throttle, "read took a later dependant than the first");
+    expect_true(rq_entry[r_a].throttle, "read borrowed from a candidate before it was weighed");
     st.interval = 1'b1;
     step();
     expect_true(!rq_entry[r_a].throttle && !wq_entry[r_w].throttle, "interval did not clear");
@@ -1530,6 +1579,290 @@ module tb_hz_req_queue;
     pct_exempt   = 10;
     interval_len = 250;
     domains      = 5;
+    run_random(6000);
+    drain(4000);
+  endtask
+
+  // Throttled write of domain 0 and two candidates of domains 1 and 2, the
+  // first of them held. The second replaces it two cycles after it enters.
+  task automatic test_dep_first_held();
+    logic [BLK_W-1:0] addr_x;
+    logic [BLK_W-1:0] addr_y;
+    int               w_h;
+    int               r_a;
+    int               r_b;
+    int               r_h;
+    int               w_c;
+    int               r_d;
+    addr_x = make_addr(0, 0, 0, 16'h21, 4);
+    addr_y = make_addr(0, 1, 2, 16'h22, 5);
+    at_budget_m[0*NUM_BANKS+BANK_A] = 1'b1;
+    at_budget_m[1*NUM_BANKS+BANK_A] = 1'b1;
+
+    // Candidates in separate cycles
+    enq_write(addr_x, 0, w_h);
+    enq_read(addr_x, 1, r_a);
+    expect_true(wq_entry[w_h].throttle && (int'(wq_entry[w_h].charge) == 0),
+                "write borrowed before any candidate was weighed");
+    enq_read(addr_x, 2, r_b);
+    expect_true(wq_entry[w_h].throttle && (int'(wq_entry[w_h].charge) == 0),
+                "write borrowed from a held dependant");
+    idle(1);
+    expect_true(!wq_entry[w_h].throttle && (int'(wq_entry[w_h].charge) == 2),
+                "held dependant not replaced by a free candidate");
+    expect_true(!rq_entry[r_a].order_ok && !rq_entry[r_b].order_ok,
+                "candidates passed the throttled write");
+
+    // The replacement's pair reaches its budget, and the first candidate is
+    // not recalled when its pair is released at the boundary
+    st.ts_v = 1'b1;
+    st.ts_d = 2;
+    st.ts_b = BANK_A;
+    step();
+    expect_true(wq_entry[w_h].throttle && (int'(wq_entry[w_h].charge) == 0),
+                "write borrows from a held replacement");
+    st.interval = 1'b1;
+    step();
+    expect_true(!wq_entry[w_h].throttle && (int'(wq_entry[w_h].charge) == 0),
+                "write not on its own budget after the boundary");
+    st.ts_v = 1'b1;
+    st.ts_d = 0;
+    st.ts_b = BANK_A;
+    step();
+    expect_true(!wq_entry[w_h].throttle && (int'(wq_entry[w_h].charge) == 2),
+                "write does not borrow from its replacement after the boundary");
+    row_cmd(CMD_ACT, BANK_A, 16'h21);
+    col_cmd(1'b1, w_h, 1'b0);
+    expect_true(rq_entry[r_a].order_ok, "first candidate still held after the write issued");
+    col_cmd(1'b0, r_a, 1'b0);
+    col_cmd(1'b0, r_b, 1'b0);
+
+    // Write and read entering together, the write's pair held. The read is
+    // weighed after the write, in the same cycle.
+    at_budget_m[0*NUM_BANKS+BANK_B] = 1'b1;
+    at_budget_m[5*NUM_BANKS+BANK_B] = 1'b1;
+    enq_read(addr_y, 0, r_h);
+    st.wr_v = 1'b1;
+    st.wr_a = addr_y;
+    st.wr_d = 5;
+    st.rd_v = 1'b1;
+    st.rd_a = addr_y;
+    st.rd_d = 6;
+    w_c     = int'(wr_enq_entry);
+    r_d     = int'(rd_enq_entry);
+    step();
+    expect_true(rq_entry[r_h].throttle, "read borrowed before its candidates were weighed");
+    idle(1);
+    expect_true(!rq_entry[r_h].throttle && (int'(rq_entry[r_h].charge) == 6),
+                "read of the same cycle did not replace a held write");
+    expect_true(!rq_entry[r_d].order_ok && !wq_entry[w_c].order_ok,
+                "candidates passed the throttled read");
+    idle(2);
+
+    // Random traffic with many domains on few blocks
+    pool_row     = '{16'h1, 16'h1, 16'h2};
+    pct_rd       = 35;
+    pct_wr       = 35;
+    pct_err      = 5;
+    pct_col      = 20;
+    pct_row      = 40;
+    pct_free     = 30;
+    pct_throttle = 20;
+    pct_quota    = 5;
+    pct_off      = 2;
+    pct_exempt   = 10;
+    interval_len = 200;
+    domains      = 8;
+    run_random(6000);
+    drain(4000);
+  endtask
+
+  // Throttled read of domain 0 and two candidates of domains 1 and 2, the
+  // second of them held by its phase. The first stays the dependant.
+  task automatic test_dep_second_held();
+    logic [BLK_W-1:0] addr_x;
+    logic [BLK_W-1:0] addr_y;
+    int               r_h;
+    int               w_a;
+    int               w_b;
+    int               w_h;
+    int               w_c;
+    int               r_d;
+    addr_x = make_addr(0, 1, 2, 16'h31, 6);
+    addr_y = make_addr(1, 0, 0, 16'h32, 7);
+    at_budget_m[0*NUM_BANKS+BANK_B] = 1'b1;
+    off_m[2]                        = 1'b1;
+
+    // Candidates in separate cycles
+    enq_read(addr_x, 0, r_h);
+    enq_write(addr_x, 1, w_a);
+    enq_write(addr_x, 2, w_b);
+    expect_true(!rq_entry[r_h].throttle && (int'(rq_entry[r_h].charge) == 1),
+                "read does not borrow from its first candidate");
+    idle(1);
+    expect_true(!rq_entry[r_h].throttle && (int'(rq_entry[r_h].charge) == 1),
+                "free dependant replaced by a held candidate");
+
+    // Both candidates' pairs held, then the second one's released. The
+    // second was dropped, so the read stays held.
+    st.ts_v = 1'b1;
+    st.ts_d = 1;
+    st.ts_b = BANK_B;
+    step();
+    expect_true(rq_entry[r_h].throttle && (int'(rq_entry[r_h].charge) == 0),
+                "read borrows from a held dependant");
+    st.off_v   = 1'b1;
+    st.off_idx = 2;
+    step();
+    idle(3);
+    expect_true(rq_entry[r_h].throttle && (int'(rq_entry[r_h].charge) == 0),
+                "read borrows from a dropped candidate");
+    st.interval = 1'b1;
+    step();
+    expect_true(!rq_entry[r_h].throttle && (int'(rq_entry[r_h].charge) == 0),
+                "read not on its own budget after the boundary");
+    row_cmd(CMD_ACT, BANK_B, 16'h31);
+    col_cmd(1'b0, r_h, 1'b0);
+    col_cmd(1'b1, w_a, 1'b0);
+    col_cmd(1'b1, w_b, 1'b0);
+
+    // Write and read entering together, the read's pair held
+    at_budget_m[0*NUM_BANKS+BANK_C] = 1'b1;
+    at_budget_m[6*NUM_BANKS+BANK_C] = 1'b1;
+    enq_write(addr_y, 0, w_h);
+    st.wr_v = 1'b1;
+    st.wr_a = addr_y;
+    st.wr_d = 5;
+    st.rd_v = 1'b1;
+    st.rd_a = addr_y;
+    st.rd_d = 6;
+    w_c     = int'(wr_enq_entry);
+    r_d     = int'(rd_enq_entry);
+    step();
+    idle(1);
+    expect_true(!wq_entry[w_h].throttle && (int'(wq_entry[w_h].charge) == 5),
+                "write of the same cycle lost its place to a held read");
+    idle(2);
+
+    // Random traffic with many domains and long intervals
+    pool_row     = '{16'h1, 16'h2, 16'h2};
+    pct_rd       = 40;
+    pct_wr       = 30;
+    pct_err      = 5;
+    pct_col      = 20;
+    pct_row      = 40;
+    pct_free     = 30;
+    pct_throttle = 10;
+    pct_quota    = 8;
+    pct_off      = 3;
+    pct_exempt   = 10;
+    interval_len = 600;
+    domains      = 10;
+    run_random(6000);
+    drain(4000);
+  endtask
+
+  // A dependant whose pair reaches its budget while the held entry waits
+  task automatic test_dep_late_hold();
+    logic [BLK_W-1:0] addr_x;
+    int               r_h;
+    int               w_a;
+    int               r_b;
+    int               w_c;
+    int               r_d;
+    int               w_e;
+    addr_x = make_addr(1, 0, 0, 16'h41, 9);
+    at_budget_m[0*NUM_BANKS+BANK_C] = 1'b1;
+
+    // Borrow from the first candidate, the second is dropped
+    enq_read(addr_x, 0, r_h);
+    enq_write(addr_x, 1, w_a);
+    enq_read(addr_x, 2, r_b);
+    expect_true(!rq_entry[r_h].throttle && (int'(rq_entry[r_h].charge) == 1),
+                "read does not borrow from its first candidate");
+    idle(1);
+
+    // The dependant's pair reaches its budget. The dropped candidate's pair
+    // is free, but it is not recalled.
+    st.ts_v = 1'b1;
+    st.ts_d = 1;
+    st.ts_b = BANK_C;
+    step();
+    expect_true(rq_entry[r_h].throttle && (int'(rq_entry[r_h].charge) == 0),
+                "read borrows from a held dependant");
+    idle(4);
+    expect_true(rq_entry[r_h].throttle, "read recalled a dropped candidate");
+
+    // A free candidate replaces the held dependant two cycles after it enters
+    enq_write(addr_x, 3, w_c);
+    expect_true(rq_entry[r_h].throttle, "read borrowed before the candidate was weighed");
+    idle(1);
+    expect_true(!rq_entry[r_h].throttle && (int'(rq_entry[r_h].charge) == 3),
+                "held dependant not replaced by a free candidate");
+
+    // The replacement's pair is held too. A candidate whose pair is held in
+    // the cycle it is weighed is not taken.
+    st.qs_v = 1'b1;
+    st.qs_d = 3;
+    st.qs_b = BANK_C;
+    step();
+    expect_true(rq_entry[r_h].throttle && (int'(rq_entry[r_h].charge) == 0),
+                "read borrows from a dependant at its quota");
+    enq_read(addr_x, 4, r_d);
+    st.ts_v = 1'b1;
+    st.ts_d = 4;
+    st.ts_b = BANK_C;
+    step();
+    idle(1);
+    expect_true(rq_entry[r_h].throttle, "read took a candidate held in its weighing cycle");
+
+    // A candidate of the own domain is never taken, a phase hold counts
+    enq_write(addr_x, 0, w_e);
+    idle(1);
+    expect_true(rq_entry[r_h].throttle && (int'(rq_entry[r_h].charge) == 0),
+                "read borrows from its own domain");
+    st.q_clear = 2'b10;
+    step();
+    expect_true(!rq_entry[r_h].throttle && (int'(rq_entry[r_h].charge) == 3),
+                "read does not borrow after the quota clear");
+    st.off_v   = 1'b1;
+    st.off_idx = NUM_DOMAINS + 3;
+    step();
+    expect_true(rq_entry[r_h].throttle, "read borrows from a domain out of phase");
+    st.off_v   = 1'b1;
+    st.off_idx = NUM_DOMAINS + 3;
+    step();
+    expect_true(!rq_entry[r_h].throttle && (int'(rq_entry[r_h].charge) == 3),
+                "read does not borrow back in phase");
+
+    // The boundary frees every pair
+    st.interval = 1'b1;
+    step();
+    expect_true(!rq_entry[r_h].throttle && (int'(rq_entry[r_h].charge) == 0),
+                "read not on its own budget after the boundary");
+    row_cmd(CMD_ACT, BANK_C, 16'h41);
+    col_cmd(1'b0, r_h, 1'b0);
+    col_cmd(1'b1, w_a, 1'b0);
+    col_cmd(1'b0, r_b, 1'b0);
+    col_cmd(1'b1, w_c, 1'b0);
+    col_cmd(1'b0, r_d, 1'b0);
+    col_cmd(1'b1, w_e, 1'b0);
+    idle(2);
+
+    // Random traffic with frequent budget sets and a short interval
+    pool_row     = '{16'h1, 16'h1, 16'h1};
+    pct_rd       = 30;
+    pct_wr       = 30;
+    pct_err      = 0;
+    pct_col      = 15;
+    pct_row      = 35;
+    pct_free     = 30;
+    pct_throttle = 25;
+    pct_quota    = 4;
+    pct_off      = 2;
+    pct_exempt   = 5;
+    interval_len = 150;
+    domains      = 6;
     run_random(6000);
     drain(4000);
   endtask
@@ -1762,6 +2095,9 @@ module tb_hz_req_queue;
       "throttle":         test_throttle();
       "quota":            test_quota();
       "borrow":           test_borrow();
+      "dep_first_held":   test_dep_first_held();
+      "dep_second_held":  test_dep_second_held();
+      "dep_late_hold":    test_dep_late_hold();
       "boundary":         test_boundary();
       "caps":             test_caps();
       "age":              test_age();
