@@ -14,6 +14,7 @@ rtl/hz_req_queue_age.sv
 rtl/hz_req_queue_bank_table.sv
 rtl/hz_req_queue_hazard.sv
 rtl/hz_req_queue_entry.sv
+rtl/hz_req_queue_occupancy.sv
 rtl/hz_req_queue.sv
 rtl/hz_bank_timing_pkg.sv
 rtl/hz_bank_timing_counter.sv

@@ -154,15 +154,8 @@ module hz_req_queue
   logic                       tick_next;
 
   // Occupancy
-  logic        [RQ_CNT_W-1:0] rd_dom_count_r [NUM_DOMAINS];
-  logic        [WQ_CNT_W-1:0] wr_dom_count_r [NUM_DOMAINS];
-  logic        [RQ_CNT_W-1:0] rd_dom_count_nxt [NUM_DOMAINS];
-  logic     [NUM_DOMAINS-1:0] rd_dom_room_nxt;
-  logic     [NUM_DOMAINS-1:0] rd_dom_room_r;
-  logic        [RQ_CNT_W-1:0] rq_count_r;
-  logic        [WQ_CNT_W-1:0] wq_count_r;
-  domain_t                    rd_free_domain;
-  domain_t                    wr_free_domain;
+  domain_t                    rq_domain      [   RQ_DEPTH];
+  domain_t                    wq_domain      [   WQ_DEPTH];
 
   // ===========================================================================
   // Enqueue and free lists
@@ -543,69 +536,35 @@ module hz_req_queue
   // ===========================================================================
   // Occupancy
   // ===========================================================================
-  assign rd_free_domain = rq_entry[i_rd_free_entry].domain;
-  assign wr_free_domain = wq_entry[i_wr_free_entry].domain;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rq_count_r <= '0;
-      wq_count_r <= '0;
-      for (int d = 0; d < NUM_DOMAINS; d++) begin
-        rd_dom_count_r[d] <= '0;
-        wr_dom_count_r[d] <= '0;
-        rd_dom_room_r[d]  <= (i_dom_cfg[d].rd_cap != '0);
-      end
-    end else begin
-      rq_count_r <= rq_count_r + RQ_CNT_W'(rd_fire) - RQ_CNT_W'(i_rd_free_valid);
-      wq_count_r <= wq_count_r + WQ_CNT_W'(wr_fire) - WQ_CNT_W'(i_wr_free_valid);
-      rd_dom_count_r <= rd_dom_count_nxt;
-      rd_dom_room_r  <= rd_dom_room_nxt;
-      for (int d = 0; d < NUM_DOMAINS; d++) begin
-        wr_dom_count_r[d] <= wr_dom_count_r[d] +
-            WQ_CNT_W'(wr_fire && (i_wr_enq_domain == domain_t'(d))) -
-            WQ_CNT_W'(i_wr_free_valid && (wr_free_domain == domain_t'(d)));
-      end
-    end
+  for (genvar e = 0; e < RQ_DEPTH; e++) begin : g_rq_domain
+    assign rq_domain[e] = rq_entry[e].domain;
   end
 
-  // Read room is registered from the next count, so the front end's split
-  // pick starts at a flop. All three compares are formed ahead of the late
-  // enqueue and release selects. A cap change reaches the room one cycle
-  // after it takes effect.
-  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_rd_dom
-    logic              enters;
-    logic              leaves;
-    logic [RQ_CNT_W:0] count;
-    logic [RQ_CNT_W:0] cap;
-
-    assign enters = rd_fire && (i_rd_enq_domain == domain_t'(d));
-    assign leaves = i_rd_free_valid && (rd_free_domain == domain_t'(d));
-    assign count  = {1'b0, rd_dom_count_r[d]};
-    assign cap    = {1'b0, i_dom_cfg[d].rd_cap};
-
-    always_comb begin
-      if (enters && !leaves) begin
-        rd_dom_count_nxt[d] = rd_dom_count_r[d] + 1'b1;
-        rd_dom_room_nxt[d]  = (count + 1'b1) < cap;
-      end else if (leaves && !enters) begin
-        rd_dom_count_nxt[d] = rd_dom_count_r[d] - 1'b1;
-        rd_dom_room_nxt[d]  = count <= cap;
-      end else begin
-        rd_dom_count_nxt[d] = rd_dom_count_r[d];
-        rd_dom_room_nxt[d]  = count < cap;
-      end
-    end
+  for (genvar e = 0; e < WQ_DEPTH; e++) begin : g_wq_domain
+    assign wq_domain[e] = wq_entry[e].domain;
   end
 
-  assign o_rd_dom_room = rd_dom_room_r;
-
-  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_dom
-    assign o_wr_dom_at_cap[d] = (wr_dom_count_r[d] != '0) &&
-                                (wr_dom_count_r[d] >= i_dom_cfg[d].wr_cap);
-  end
-
-  assign o_rq_count = rq_count_r;
-  assign o_wq_count = wq_count_r;
+  hz_req_queue_occupancy u_occupancy (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_dom_cfg      (i_dom_cfg),
+      .i_rd_enq       (rd_fire),
+      .i_rd_enq_domain(i_rd_enq_domain),
+      .i_wr_enq       (wr_fire),
+      .i_wr_enq_domain(i_wr_enq_domain),
+      .i_rd_free_valid(i_rd_free_valid),
+      .i_rd_free_entry(i_rd_free_entry),
+      .i_wr_free_valid(i_wr_free_valid),
+      .i_wr_free_entry(i_wr_free_entry),
+      .i_rq_valid     (rq_valid),
+      .i_rq_domain    (rq_domain),
+      .i_wq_valid     (wq_valid),
+      .i_wq_domain    (wq_domain),
+      .o_rq_count     (o_rq_count),
+      .o_wq_count     (o_wq_count),
+      .o_rd_dom_room  (o_rd_dom_room),
+      .o_wr_dom_at_cap(o_wr_dom_at_cap)
+  );
 
   // ===========================================================================
   // Outputs
@@ -653,47 +612,6 @@ module hz_req_queue
     return 1'b1;
   endfunction
 
-  logic [RQ_CNT_W-1:0] rd_cap_past_r[NUM_DOMAINS];
-
-  always_ff @(posedge i_clk) begin
-    for (int d = 0; d < NUM_DOMAINS; d++) begin
-      rd_cap_past_r[d] <= i_dom_cfg[d].rd_cap;
-    end
-  end
-
-  function automatic logic [NUM_DOMAINS-1:0] rd_room_past();
-    logic [NUM_DOMAINS-1:0] room;
-    for (int d = 0; d < NUM_DOMAINS; d++) begin
-      room[d] = (rd_dom_count_r[d] < rd_cap_past_r[d]);
-    end
-    return room;
-  endfunction
-
-  function automatic logic dom_counts_match();
-    int rd_count[NUM_DOMAINS];
-    int wr_count[NUM_DOMAINS];
-    for (int d = 0; d < NUM_DOMAINS; d++) begin
-      rd_count[d] = 0;
-      wr_count[d] = 0;
-    end
-    for (int e = 0; e < RQ_DEPTH; e++) begin
-      if (rq_valid[e]) begin
-        rd_count[rq_entry[e].domain]++;
-      end
-    end
-    for (int e = 0; e < WQ_DEPTH; e++) begin
-      if (wq_valid[e]) begin
-        wr_count[wq_entry[e].domain]++;
-      end
-    end
-    for (int d = 0; d < NUM_DOMAINS; d++) begin
-      if ((rd_count[d] != int'(rd_dom_count_r[d])) || (wr_count[d] != int'(wr_dom_count_r[d]))) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
   // Handshakes
   a_rd_enq_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_enq_valid |-> o_rd_enq_ready);
@@ -720,20 +638,13 @@ module hz_req_queue
                                      col_on_bus && i_issued0.is_write
                                      |-> (int'(i_issued0.entry) < WQ_DEPTH));
 
-  // Occupancy
+  // Occupancy against the free lists
   a_rq_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (int'(rq_count_r) == $countones(
-      rq_valid
-  )) && (int'(rq_count_r) + int'(rq_free_count) == RQ_DEPTH));
-  a_wq_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (int'(wq_count_r) == $countones(
-      wq_valid
-  )) && (int'(wq_count_r) + int'(wq_free_count) == WQ_DEPTH));
-  a_dom_counts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dom_counts_match());
-  a_rd_dom_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_rd_dom_room == rd_room_past());
+                   int'(o_rq_count) + int'(rq_free_count) == RQ_DEPTH);
+  a_wq_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   int'(o_wq_count) + int'(wq_free_count) == WQ_DEPTH);
 
   // The delayed wait minimum in the entries relies on this floor
   a_new_wait_floor :
