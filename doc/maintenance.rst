@@ -6,13 +6,13 @@ Refresh, RFM and ALERT Back-Off
 ========
 
 Maintenance is split between two units. ``hz_refresh`` owns the refresh-interval
-grid, the refresh policy, the periodic activation cap, the opened-row state of
-the banks, the stages of the quiet windows (``hz_refresh_window``, one per rank
-and grid) and one maintenance sequencer per rank (``hz_refresh_seq``,
-instantiated twice). ``hz_prac`` synchronizes ALERT_n, runs the ALERT back-off
-(ABO) episodes, keeps the attribution, the activation budgets and the periodic quotas, and
-generates
-the periodic RFM grid. Every maintenance command goes through slot 1 at
+grid, the refresh policy (``hz_refresh_policy``), the periodic activation cap,
+the opened-row state of the banks, the stages of the quiet windows
+(``hz_refresh_window``, one per rank and grid) and one maintenance sequencer per
+rank (``hz_refresh_seq``, instantiated twice, with its command choice in
+``hz_refresh_seq_cmd``). ``hz_prac`` synchronizes ALERT_n, runs the ALERT
+back-off (ABO) episodes, keeps the attribution, the activation budgets and the
+periodic quotas, and generates the periodic RFM grid. Every maintenance command goes through slot 1 at
 ROW_PHASE.
 
 A sequencer serves one job at a time: the post-reset precharge, a demand RFM
@@ -437,9 +437,10 @@ than tRAS, so a read never meets a write in flight to its bank. Assertions in
 ----------------------
 
 Counts for the 1024 (domain, bank) pairs sit in a 128 x 64 ``hz_ram_1r1w``
-inside ``hz_prac_count``, and the flags of the pairs at their limit and the set
-pulse come from ``hz_prac_limit``. ``hz_prac_quota`` uses the same two modules
-for the periodic quotas (section 6.3). A
+inside ``hz_prac_count``, which ``hz_prac_limit`` instantiates together with the
+flags of the pairs at their limit and the set pulse. The per-pair valid bits and
+the at-limit bits are both held by ``hz_prac_pair_flags``. ``hz_prac_quota``
+uses ``hz_prac_limit`` for the periodic quotas (section 6.3). A
 word holds the eight counts of one bank for the eight domains that share domain
 bit 3, so word index = {domain[3], bank} and lane = domain[2:0]. Valid bits per
 pair live in flops and are cleared at ``i_interval_start``. Each ACT is a
