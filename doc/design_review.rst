@@ -27,7 +27,9 @@ it. Tests that fail are named with their result and are listed in dv/known_issue
        commands go on the issued bus. PRE is eligible only for a bank with no column candidate.
      - Top-level ``r1_maint`` (REFsb, REFab and an ABO drain one to three cycles after an ACT, WR
        and RD), unit ``hz_bank_timing`` ``r1_maint``, unit ``hz_refresh`` ``t_r1_refab``,
-       ``t_r1_refsb`` and ``t_refsb_rrefd``, the pipeline Murphi model (doc/models.rst).
+       ``t_r1_refsb`` and ``t_refsb_rrefd``, the pipeline Murphi model (doc/models.rst). The PRE
+       of a bank whose row the starving head hits is covered by unit ``hz_sched``
+       ``head_row_kept`` and the proof tasks ``sched:prove`` (S3) and ``sched:wait3`` (section 4).
    * - R2
      - high
      - A read run on one rank followed by a WR to the other rank in the next cycle overlaps data on
@@ -44,9 +46,11 @@ it. Tests that fail are named with their result and are listed in dv/known_issue
        its write cap, or when no read has been eligible for the read idle time. A turn started by a
        write cap lasts until the writes of the capped domains recorded at its start are served, and
        the next such turn waits until a debt scaled by the domains' weights is repaid.
-     - Top-level ``write_stream`` seeds 1 and 2 (the writer must be served within half its
+     - Top-level ``write_stream`` seeds 1 to 6 (the writer must be served within half its
        starvation threshold, with its write bandwidth and W stall cycles reported in the README),
-       unit ``hz_sched`` direction tests, ``dir_cap_turn`` and ``dir_cap_share``.
+       unit ``hz_sched`` direction tests, ``dir_cap_turn`` and ``dir_cap_share``. The starvation
+       bound that the writer falls back on is proved by ``sched:wait`` and ``sched:wait3``
+       (doc/formal.rst, section 4.2).
    * - R4
      - medium
      - With weights 3 and 1 and a third domain holding one blocked write, credits never reload and
@@ -86,7 +90,11 @@ it. Tests that fail are named with their result and are listed in dv/known_issue
      - Top-level ``maint_alert_ref`` (ALERT 1 to 103 cycles after REFab and REFsb, release at
        receipt and at tRFM end), ``maint_alert_burst`` and ``maint_hammer_release``, unit
        ``hz_refresh`` ``t_alert_after_refab``, ``t_alert_burst`` and ``t_alert_held``. The DRAM
-       model checks the 63-cycle bound on every episode of every test.
+       model checks the 63-cycle bound on every episode of every test. The proof task
+       ``alert_rfm:cover`` reaches an ALERT_n fall during a REFab and during a REFsb, a second fall
+       before the first RFM burst ends, and a fall with a write draining across a turnaround, all
+       within the 40 cycles over which ``alert_rfm:bmc_free`` checks F1 to F3 (doc/formal.rst,
+       section 4.1).
    * - R8
      - high
      - An attacker keeps an ABO episode over every interval boundary, so a safe point that needs no
@@ -222,8 +230,13 @@ same columns as section 1.
      - Domain A is at budget in a bank and writes a block, which needs an ACT and is throttled. The
        read of domain V to that block is linked behind it and waits up to an interval every interval.
      - A throttled entry with a dependant of another domain activates on the dependant's budget.
-       The ACT counts against the dependant's pair and its trace field names that domain.
-     - Top-level ``dep_write_read`` and ``dep_read_write``, unit ``hz_req_queue`` ``borrow``.
+       The ACT counts against the dependant's pair and its trace field names that domain. A held
+       dependant is replaced by a later request of another domain whose pair is free
+       (doc/interface.rst, section 3.5).
+     - Top-level ``dep_write_read``, ``dep_read_write``, ``dep_first_held`` and
+       ``dep_second_held`` (two dependants of two domains, one of them held, each served within
+       its starvation bound, counters predicted by the reference model), unit ``hz_req_queue``
+       ``borrow``, ``dep_first_held``, ``dep_second_held`` and ``dep_late_hold``.
    * - R15
      - medium
      - The periodic quiet window stopped columns and ACTs together, so an ACT just before the stop
@@ -251,3 +264,57 @@ same columns as section 1.
        for each victim, and the equal-weight and spread runs are reported beside it.
      - Top-level ``hammer_budget`` seeds 1 to 3, ``hammer_nobudget`` and ``hammer_spread``, with the
        figures in the README.
+
+4 Findings of later work
+========================
+
+The proofs and tests of later work found the cases below in the design as built. The table gives
+the same columns as section 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 30 27 30
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+   * - L1
+     - high
+     - Two reads and one write in one bank. A PRE that stage 1 picked while there was no head
+       reaches the bus in the cycle in which a read with a row hit becomes the head, and closes
+       that read's row, so the head waits for a second activation.
+     - Stage 2 drops a PRE to a bank in which an entry that can be the head in the next cycle
+       hits, and an ACT to a closed bank that such an entry needs (doc/scheduler.rst, section 7.1).
+     - Unit ``hz_sched`` ``head_row_kept`` (fails on the design before the fix), proof task
+       ``sched:wait3``. The top-level test ``head_pre_race`` cannot place the PRE and is a known
+       issue.
+   * - L2
+     - medium
+     - A starving entry waits longer than the stated bound, because an older entry with a longer
+       threshold takes the head over when it starts starving, and no entry is the head in the two
+       cycles after each head is served.
+     - The head is kept until its column command is granted, and the next head is found ahead, so
+       it takes over in the cycle after the grant. The bound of doc/scheduler.rst, section 7.2, is
+       restated from the remaining pipeline terms, and ``a_starve_bound`` and the harness bound
+       follow the one formula.
+     - ``sched:wait`` (abc pdr, one read and one write, bound 34), ``sched:wait3`` (abc bmc3,
+       depth 58, two reads and one write, bound 50), ``a_starve_bound`` in every top-level test.
+       ``sched:wait3_cover`` does not reach a wait of 49 cycles, so the bound is not shown to be
+       tight (known issue).
+   * - L3
+     - medium
+     - A throttled entry's dependant is itself throttled while a later request of a third domain
+       with budget waits behind the same block.
+     - A held dependant is replaced by a later candidate whose pair is free (R14).
+     - See R14.
+   * - L4
+     - medium
+     - A write-cap turn starts while the writer's rank is inside tRFC. The turn serves nothing for
+       about 100 cycles but adds its weight to the debt, so the next turn comes 477 cycles later
+       and a write waits 497 to 540 cycles against the 512 that ``write_stream`` allows.
+     - A cycle of a turn adds no debt once the turn has served none of its writes for 32 cycles,
+       and a turn that ends with writes of its set pending starts no gap (doc/scheduler.rst,
+       section 5).
+     - Top-level ``write_stream`` seeds 1 to 6.
