@@ -587,16 +587,18 @@ function automatic int unsigned perf_service_term();
   int unsigned write_close;
   int unsigned turn;
   int unsigned row;
+  int unsigned entry;
   int unsigned maint;
   int unsigned abo;
   write_close = perf_cycles_of(cfg_timing.t_cwl + NCK_PER_CYCLE + cfg_timing.t_wr);
-  turn  = PERF_MODE_HOLD + 4 + perf_cycles_of(cfg_timing.t_cwl + NCK_PER_CYCLE + cfg_timing.t_wtr_l);
-  row   = write_close + perf_cycles_of(cfg_timing.t_rp) + perf_cycles_of(cfg_timing.t_rcd) + 4;
+  turn  = PERF_MODE_HOLD + 6 + perf_cycles_of(cfg_timing.t_cwl + NCK_PER_CYCLE + cfg_timing.t_wtr_l);
+  row   = 15 + write_close + perf_cycles_of(cfg_timing.t_rp) + perf_cycles_of(cfg_timing.t_rcd);
+  entry = ((turn > row) ? turn : row) + 1;
   maint = write_close + BLOCK_COVER + perf_cycles_of(cfg_timing.t_rp) +
       perf_cycles_of(cfg_timing.t_rfc1);
   abo   = 63 + write_close + 255 + perf_cycles_of(cfg_timing.t_rp) +
       4 * perf_cycles_of(cfg_timing.t_rfm);
-  return turn + row + (RQ_DEPTH + WQ_DEPTH - 1) * row + maint + abo;
+  return 2 + (RQ_DEPTH + WQ_DEPTH) * entry + maint + abo;
 endfunction
 
 function automatic int unsigned perf_bound(int unsigned domain);
