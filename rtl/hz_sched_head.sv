@@ -1,5 +1,5 @@
 // =============================================================================
-// hz_sched_head.sv : oldest starving entry across both queues
+// hz_sched_head.sv : starving head and its successor across both queues
 // =============================================================================
 
 module hz_sched_head
