@@ -8,14 +8,19 @@ RTL_F      := rtl/hz_ddr5_mc.f
 TOP        := hz_ddr5_mc
 VERILATOR  ?= verilator
 CORES      := $(shell nproc)
-PAR        ?= $(shell echo $$(( $(CORES) > 4 ? 4 : ($(CORES) > 1 ? $(CORES) / 2 : 1) )))
-JOBS       ?= $(shell echo $$(( $(CORES) / $(PAR) > 0 ? $(CORES) / $(PAR) : 1 )))
-# The top-level build outlasts the unit builds, so it takes every core
+# Jobs of a build outside make test, such as a mutant's, of which up to
+# CORES run at once
+JOBS       ?= $(shell echo $$(( $(CORES) > 4 ? $(CORES) / 4 : ($(CORES) > 1 ? 2 : 1) )))
+# The C++ compiles of every simulation build in make test draw on the job
+# server of that make, so its job count, not JOBS or TOP_JOBS, bounds them.
+# It is the core count, and the top-level build, which takes longest with its
+# tests, starts first.
 TOP_JOBS   ?= $(CORES)
 
 VFLAGS     := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique \
-              -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+              -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
+              -MAKEFLAGS "-f $(abspath scripts/sim_build.mk)"
 
 # The test binaries carry line, branch and cover-point coverage, so that one
 # build and one run serve both make test and make coverage
@@ -74,7 +79,7 @@ elab:
 test:
 	rm -rf $(BUILD)/results $(COV_DIR)
 	mkdir -p $(HZ_COV_DIR)
-	$(MAKE) --no-print-directory -k -j $(PAR) test-unit test-top; \
+	$(MAKE) --no-print-directory -k -j $(CORES) test-top test-unit; \
 	python3 scripts/summary.py $(BUILD)/results
 
 test-unit: $(addprefix unit-,$(UNITS))
