@@ -54,8 +54,8 @@ export CTS_CLUSTER_DIAMETER = 100
 endif
 
 # The small hz_dfi_if has 3,651 pins, and the die of 40 percent utilization
-# gives only 1,708 pin positions. The sparse die also needs the larger sink
-# clusters to keep its clock tree short.
+# gives only 1,708 pin positions. The larger sink clusters of hz_sched are
+# used as well, to keep the clock tree of the sparse die short.
 ifeq ($(HZ_UNIT),hz_dfi_if)
 export CORE_UTILIZATION     = 8
 export CTS_CLUSTER_SIZE     = 60

@@ -22,8 +22,8 @@ set_output_delay -min 50  -clock core_clk $out_ports
 # do this, because the insertion delay after clock tree synthesis ran from
 # 77 ps (hz_refresh, BC) to 220 ps (hz_bank_timing, WC) and is larger again in
 # the deeper tree of hz_axi_front. The reference flop can lie up to the tree's
-# skew (38 ps at WC in hz_bank_timing) after the real driver, which the clock
-# uncertainty covers.
+# skew (38 ps at WC in hz_bank_timing) after the real driver, which is taken
+# to be covered by the clock uncertainty.
 set launch_pin [lindex [get_pins -of_objects \
   [get_cells -filter "ref_name=~DFFH*" [all_registers -edge_triggered -cells]] -filter "name==CLK"] 0]
 set_input_delay -min 50 -clock core_clk -reference_pin $launch_pin $in_ports
