@@ -79,22 +79,22 @@ counts, and 16 read and 8 write entries are the smallest depths that still hold 
 and write caps of a domain (16 and 8). Smaller values elaborate with width warnings and a wrong
 reset configuration, so they are not used.
 
-The small build of revision f345e27 was synthesized with the first step of ``make pnr`` and timed
-with ``syn/timing.tcl``. It has 147,501 cells, of which 17,093 are flip-flops and 29 are
-register-file macros, and every unit meets the clock before placement at the slow corner. That
-revision holds the final RTL of every unit except the pending change of ``hz_req_queue``. The
-following table gives the registers and the worst register slack of each unit.
+The small build of revision 9d287d2, which holds the final RTL of every unit, was synthesized
+with the first step of ``make pnr`` and timed with ``syn/timing.tcl``. It has 152,464 cells, of
+which 17,134 are flip-flops and 29 are register-file macros, and every unit meets the clock
+before placement at the slow corner. The following table gives the registers and the worst
+register slack of each unit.
 
 ==================  =========  ==========
 Unit                Registers  Slack (ps)
 ==================  =========  ==========
-``hz_refresh``      417        +954.8
-``hz_axi_front``    6,233      +966.2
-``hz_req_queue``    2,268      +1,135.8
-``hz_csr``          4,116      +1,335.9
-``hz_sched``        834        +1,370.6
-``hz_bank_timing``  1,137      +1,606.5
-``hz_prac``         1,331      +1,726.5
+``hz_axi_front``    6,233      +921.3
+``hz_refresh``      417        +922.1
+``hz_req_queue``    2,309      +1,106.6
+``hz_sched``        834        +1,265.9
+``hz_csr``          4,116      +1,328.8
+``hz_bank_timing``  1,137      +1,632.3
+``hz_prac``         1,331      +1,738.6
 ``hz_dfi_if``       786        +1,897.8
 ==================  =========  ==========
 
@@ -260,12 +260,12 @@ Unit                Revision  Cells   Result
 ``hz_req_queue``    none              not laid out
 ==================  ========  ======  =================================================
 
-The restructured ``hz_prac``, ``hz_csr`` and ``hz_refresh`` and the scheduler change were merged
-while these runs were under way. ``hz_prac``, ``hz_csr`` and ``hz_sched`` were not laid out,
-because a run of their size takes two hours or more on this machine, and the change of
-``hz_req_queue`` had not been merged when the runs ended. The RTL of ``hz_dfi_if`` and
-``hz_bank_timing`` did not change, and the cell count of ``hz_axi_front`` includes the register
-of section 4.2, which the final RTL does not have.
+The restructured ``hz_prac``, ``hz_csr`` and ``hz_refresh`` and the changes of ``hz_sched`` and
+``hz_req_queue`` were merged while these runs were under way, the last two near their end.
+``hz_prac``, ``hz_csr``, ``hz_sched`` and ``hz_req_queue`` were not laid out, because a run of their
+size takes two hours or more on this machine. The RTL of ``hz_dfi_if``, ``hz_bank_timing`` and
+``hz_refresh`` did not change after the revisions of their runs, and the cell count of
+``hz_axi_front`` includes the register of section 4.2, which the final RTL does not have.
 
 Layouts of older revisions, before the RTL changes and the constraint of section 1, passed every
 check for ``hz_refresh`` (WC setup +378.8 ps, BC hold +4.1 ps), ``hz_prac`` (+1,067.0 ps and
@@ -274,8 +274,8 @@ check for ``hz_refresh`` (WC setup +378.8 ps, BC hold +4.1 ps), ``hz_prac`` (+1,
 4.4 Netlist simulation
 ----------------------
 
-Both checks of ``syn/gate_sim.sh`` passed on the small-build netlist of revision 87e1c12: every
-control output was known in all 64 cycles after reset from X in Icarus, and ``single_rw`` passed
-in Verilator. That netlist still has the register of section 4.2. On the netlist of revision
-f345e27, which has the final RTL except the pending change of ``hz_req_queue``, the reset check
-passed, and the Verilator run of ``single_rw`` had not finished when the runs ended.
+Both checks of ``syn/gate_sim.sh`` passed on the small-build netlist of revision f345e27, which
+has the final RTL except the change of ``hz_req_queue``: every control output was known in all
+64 cycles after reset from X in Icarus, and ``single_rw`` passed in Verilator. On the netlist of
+revision 9d287d2, which has the final RTL of every unit, the reset check passed, and the
+Verilator run of ``single_rw`` had not finished when the runs ended.
