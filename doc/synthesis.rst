@@ -18,7 +18,7 @@ gives the port delays.
 =============  =========  ==============================================================
 Ports          Delay      Reference
 =============  =========  ==============================================================
-Inputs, max    600 ps     ideal clock edge
+Inputs, max    600 ps     clock pin of one flip-flop of the unit under analysis
 Inputs, min    50 ps      clock pin of one flip-flop of the unit under analysis
 Outputs, max   600 ps     ideal clock edge
 Outputs, min   50 ps      ideal clock edge
@@ -34,7 +34,11 @@ after clock tree synthesis ran from 77 ps (``hz_refresh`` at ``BC``) to 220 ps
 (``hz_bank_timing`` at ``WC``), and is above 300 ps in the deeper tree of ``hz_axi_front``. The
 reference pin may be up to the tree's skew (38 ps at ``WC`` in ``hz_bank_timing``) later than the
 real driver, and the clock uncertainty is taken to cover that. Before clock tree synthesis the
-clock is ideal and the reference adds nothing. No timing exception is set.
+clock is ideal and the reference adds nothing. OpenSTA keeps one reference pin per input port, so
+the maximum input delay of 600 ps is counted from the same pin. Input setup paths of a unit layout
+therefore also start after the launch insertion delay, which makes them stricter than with the
+ideal edge by that delay (171 ps at ``WC`` in ``hz_bank_timing``), and matches a driver on the same
+tree. No timing exception is set.
 
 The timing of ``make synth`` is that of the mapped netlist before placement. Clocks are ideal,
 wires carry no parasitics and the reset net has no buffer tree yet, so the figures are an early
@@ -222,36 +226,35 @@ flow commands of ``syn/run_pnr.sh`` (the layout step of ``make pnr`` with ``PNR_
 unit) on a copy of the named revision. Other work kept the machine's load average between 20 and 48
 on eight cores and its free memory near zero, so every step took three to five times its usual time.
 
-Two units passed every check of ``scripts/check_pnr.py``. The following table gives their
-figures, with the cells counted after synthesis and the run time of the flow from synthesis to
-the final report.
+Three units passed every check of ``scripts/check_pnr.py``. The following table gives their
+figures, with the cells counted after synthesis and the run time of the flow steps from synthesis
+to the final report.
 
-=================================  ================  ================
-Check                              ``hz_refresh``    ``hz_dfi_if``
-=================================  ================  ================
-Revision                           f345e27           87e1c12
-Cells after synthesis              4,612             5,012
-Signal nets routed                 4,758 of 4,758    10,530 of 10,530
-Router DRC violations              0                 0
-Setup slack, slow corner (WC)      +294.5 ps         +1,155.0 ps
-Hold slack, slow corner (WC)       +15.3 ps          +19.0 ps
-Setup slack, fast corner (BC)      +1,325.0 ps       +1,362.3 ps
-Hold slack, fast corner (BC)       +3.8 ps           +0.3 ps
-Run time                           13 min            61 min
-=================================  ================  ================
+=================================  ================  ================  ================
+Check                              ``hz_refresh``    ``hz_dfi_if``     ``hz_bank_timing``
+=================================  ================  ================  ================
+Revision                           f345e27           87e1c12           586b792
+Cells after synthesis              4,612             5,012             17,047
+Signal nets routed                 4,758 of 4,758    10,530 of 10,530  17,792 of 17,792
+Router DRC violations              0                 0                 0
+Setup slack, slow corner (WC)      +294.5 ps         +1,155.0 ps       +1,001.7 ps
+Hold slack, slow corner (WC)       +15.3 ps          +19.0 ps          +38.7 ps
+Setup slack, fast corner (BC)      +1,325.0 ps       +1,362.3 ps       +1,680.7 ps
+Hold slack, fast corner (BC)       +3.8 ps           +0.3 ps           +6.1 ps
+Run time                           13 min            61 min            127 min
+=================================  ================  ================  ================
 
-The RTL of ``hz_dfi_if`` and the layout settings did not change after revision 87e1c12, so both
-layouts hold the final RTL and constraints of their units. The following table gives the state of
-the other units.
+The RTL of these units and the layout settings did not change after the revisions of their runs,
+but ``hz_bank_timing`` was laid out with the fixed-delay constraint of revision 586b792. Its final
+layout was therefore timed again with ``syn/signoff.tcl`` after reading the final
+``syn/constraint.sdc``, and ``scripts/check_pnr.py`` passed on that report too: setup +830.3 ps
+and hold +65.6 ps at ``WC``, setup +1,583.0 ps and hold +6.1 ps at ``BC``. Its run time does not
+count a first detailed routing that was killed by signal 9 after 26 minutes, when the machine's
+memory was exhausted. The following table gives the state of the other units.
 
 ==================  ========  ======  =================================================
 Unit                Revision  Cells   Result
 ==================  ========  ======  =================================================
-``hz_bank_timing``  586b792   17,047  hold repaired in clock tree synthesis with the
-                                      fixed-delay constraint, global routing done,
-                                      first detailed routing killed by signal 9 with
-                                      the memory exhausted, second not finished when
-                                      the runs ended
 ``hz_axi_front``    87e1c12   41,138  stopped in clock tree synthesis at the hold
                                       buffer limit (section 4.2)
 ``hz_prac``         none              not laid out
@@ -263,9 +266,8 @@ Unit                Revision  Cells   Result
 The restructured ``hz_prac``, ``hz_csr`` and ``hz_refresh`` and the changes of ``hz_sched`` and
 ``hz_req_queue`` were merged while these runs were under way, the last two near their end.
 ``hz_prac``, ``hz_csr``, ``hz_sched`` and ``hz_req_queue`` were not laid out, because a run of their
-size takes two hours or more on this machine. The RTL of ``hz_dfi_if``, ``hz_bank_timing`` and
-``hz_refresh`` did not change after the revisions of their runs, and the cell count of
-``hz_axi_front`` includes the register of section 4.2, which the final RTL does not have.
+size takes two hours or more on this machine. The cell count of ``hz_axi_front`` includes the
+register of section 4.2, which the final RTL does not have.
 
 Layouts of older revisions, before the RTL changes and the constraint of section 1, passed every
 check for ``hz_refresh`` (WC setup +378.8 ps, BC hold +4.1 ps), ``hz_prac`` (+1,067.0 ps and

@@ -23,7 +23,8 @@ set_output_delay -min 50  -clock core_clk $out_ports
 # 77 ps (hz_refresh, BC) to 220 ps (hz_bank_timing, WC) and is larger again in
 # the deeper tree of hz_axi_front. The reference flop can lie up to the tree's
 # skew (38 ps at WC in hz_bank_timing) after the real driver, which is taken
-# to be covered by the clock uncertainty.
+# to be covered by the clock uncertainty. The reference pin is kept per port,
+# so the maximum of 600 ps counts from it as well.
 set launch_pin [lindex [get_pins -of_objects \
   [get_cells -filter "ref_name=~DFFH*" [all_registers -edge_triggered -cells]] -filter "name==CLK"] 0]
 set_input_delay -min 50 -clock core_clk -reference_pin $launch_pin $in_ports
