@@ -57,7 +57,7 @@ not shown to meet timing.
 The last full-size run, on an older revision (before the registered live domains of the
 write-cap turn debt and the registered run flag of the read split), gave 609,268 cells, of which
 49,499 are flip-flops and 23 are register-file macros, and failed in ``hz_sched`` (-110.8 ps) and
-``hz_req_queue`` (-30.0 ps). Both changes are in the revisions below, but neither has been
+``hz_req_queue`` (-30.0 ps). Both changes are in revision 35e51b5 and later, but neither has been
 synthesized at full size.
 
 3 Small build
