@@ -228,19 +228,23 @@ the same cycle.
 The first RFMab of each rank follows the fall of ALERT_n within the cycles
 given below, at the default timing set. B is ``stop_bound``.
 
-======================================================================  =======
+======================================================================  ==============
 Step                                                                    Cycles
-======================================================================  =======
+======================================================================  ==============
 Synchronizer and detection register                                     3
-Stop bound (blocks reach stage 1 with the activation stop)              B
+Stop bound, blocks in stage 1 (drain request of section 3.1)            max(B, 2)
 Last scheduler command on the bus after the block                       2
 Drain, WR at COL_PHASE to PREA at ROW_PHASE (CWL + 8 + tWR = 136 nCK)   17
 PREA to RFMab (tRP = 45 nCK)                                            6
 One arbitration loss to the other rank's command                        1
-Total per rank                                                          29 + B
-======================================================================  =======
+Total per rank                                                          29 + max(B, 2)
+======================================================================  ==============
 
-The largest stop bound for which the 63-cycle bound holds is therefore
+For a stop bound of 2 or more the blocks reach stage 1 with the activation
+stop, in f + 3 + B, f being the cycle of the fall. Below 2 the drain request comes in f + 4, the cycle after
+the arm request, so the blocks reach stage 1 in f + 5, after the activation
+stop, and a column granted before them can still delay the drain. The largest
+stop bound for which the 63-cycle bound holds is therefore
 **B = 34**. The first RFM on the subchannel needs one cycle less. A stop bound
 of 35 was seen to give 64 cycles in simulation.
 
@@ -504,12 +508,14 @@ nCK). When two scheduled commands of one rank collide, the later one issues in
 the first cycle after the earlier one's tRFM or tRFC1, which depends on the grid
 alone. When both ranks have a scheduled command in the same cycle, rank 0 goes
 first and rank 1 follows one cycle later. Postponement and pull-in are off, and
-catch-up refreshes are not issued in periodic mode. The grid issues one REFab
-per rank in every interval, so at every boundary the refresh debt of section 2
-is back at the value it had when periodic mode took effect, and demand mode
-continues from it. The debt is restarted at P only when REF_EN is set, because
-a restart at each switch to demand mode would issue P refreshes ahead of the
-DRAM's schedule every time.
+catch-up refreshes are not issued in periodic mode. A demand refresh job whose
+REF is not decided when periodic mode goes live is dropped and releases its
+blocks, so it cannot meet the other rank's scheduled REFab inside its tRFC1.
+The grid issues one REFab per rank in every interval, so at every boundary the
+refresh debt of section 2 is back at the value it had when periodic mode took
+effect, and demand mode continues from it. The debt is restarted at P only when
+REF_EN is set, because a restart at each switch to demand mode would issue P
+refreshes ahead of the DRAM's schedule every time.
 
 6.1.1 Quiet window
 ^^^^^^^^^^^^^^^^^^

@@ -128,6 +128,7 @@ module hz_refresh
         .i_ref_start     (ref_start[r]),
         .i_ref_force     (ref_force[r]),
         .i_ref_abort     (ref_abort[r]),
+        .i_ref_off       (i_ctrl.periodic),
         .i_ref_same_bank (i_ctrl.ref_same_bank),
         .i_ref_ba        (ref_ba[r]),
         .i_rfm_req       (i_rfm_req[r]),

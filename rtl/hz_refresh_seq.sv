@@ -18,6 +18,7 @@ module hz_refresh_seq
     input logic            i_ref_start,
     input logic            i_ref_force,
     input logic            i_ref_abort,
+    input logic            i_ref_off,
     input logic            i_ref_same_bank,
     input logic [BA_W-1:0] i_ref_ba,
 
@@ -140,6 +141,7 @@ module hz_refresh_seq
   logic     ref_hold;
   logic     ref_yield;
   logic     ref_go;
+  logic     ref_drop;
   logic     rfm_go;
   logic     slot_pending;
   logic     slot_head_ref;
@@ -156,6 +158,8 @@ module hz_refresh_seq
   // so RFMs of a later episode wait behind it
   assign ref_yield = ref_hold && !i_ref_force;
   assign ref_go = i_ref_start && !ref_yield;
+  // Periodic mode issues no demand refresh, so a job not yet decided is dropped
+  assign ref_drop = i_ref_off && !ref_yield;
   assign rfm_go = (rfm_owed_r != '0) && (rfm_go_r || rfm_drain) && !i_ref_force;
   assign slot_pending = slot_ref_owed_r || (slot_rfm_owed_r != '0);
 
@@ -167,7 +171,7 @@ module hz_refresh_seq
       .i_ba            (ba_r),
       .i_init_pre      (init_pre_r),
       .i_rfm_go        (rfm_go_r),
-      .i_ref_yield     (ref_yield),
+      .i_ref_yield     (ref_yield || ref_drop),
       .i_slot_ref_owed (slot_ref_owed_r),
       .i_slot_ref_first(slot_ref_first_r),
       .i_slot_rfm_owed (slot_rfm_owed_r),
@@ -345,7 +349,7 @@ module hz_refresh_seq
               job_nxt       = JOB_RFM;
               count_nxt     = '0;
               col_block_nxt = 1'b1;
-            end else if (i_ref_abort && !i_ref_force) begin
+            end else if ((i_ref_abort && !i_ref_force) || ref_drop) begin
               state_nxt     = SEQ_IDLE;
               job_nxt       = JOB_NONE;
               act_block_nxt = 1'b0;
@@ -360,7 +364,7 @@ module hz_refresh_seq
             end
           end
           JOB_REFSB: begin
-            if (ref_yield || (i_ref_abort && !i_ref_force)) begin
+            if (ref_yield || (i_ref_abort && !i_ref_force) || ref_drop) begin
               state_nxt     = SEQ_IDLE;
               job_nxt       = JOB_NONE;
               act_block_nxt = 1'b0;
@@ -390,10 +394,15 @@ module hz_refresh_seq
 
       // Blocks reach stage 1 now; readiness covers them BLOCK_COVER later
       SEQ_COVER: begin
-        if (ref_yield && (job_r == JOB_REFSB)) begin
+        if ((ref_yield || ref_drop) && (job_r == JOB_REFSB)) begin
           state_nxt      = SEQ_IDLE;
           job_nxt        = JOB_NONE;
           bank_block_nxt = '0;
+        end else if (ref_drop && (job_r == JOB_REFAB)) begin
+          state_nxt     = SEQ_IDLE;
+          job_nxt       = JOB_NONE;
+          act_block_nxt = 1'b0;
+          col_block_nxt = 1'b0;
         end else begin
           if (ref_yield && (job_r == JOB_REFAB)) begin
             job_nxt = JOB_RFM;
@@ -426,10 +435,15 @@ module hz_refresh_seq
             JOB_REFAB: begin
               if (ref_yield) begin
                 job_nxt = JOB_RFM;
+              end else if (ref_drop) begin
+                state_nxt     = SEQ_IDLE;
+                job_nxt       = JOB_NONE;
+                act_block_nxt = 1'b0;
+                col_block_nxt = 1'b0;
               end
             end
             JOB_REFSB: begin
-              if (ref_yield) begin
+              if (ref_yield || ref_drop) begin
                 state_nxt      = SEQ_IDLE;
                 job_nxt        = JOB_NONE;
                 bank_block_nxt = '0;
@@ -561,7 +575,7 @@ module hz_refresh_seq
   assign o_slot_ref_done = granted_slot && (req.cmd == CMD_REFAB);
   assign o_ref_defer  = (state_r == SEQ_HOLD) && ((job_r == JOB_REFAB) || (job_r == JOB_REFSB)) &&
                         (int'(count_r) == HOLD_CYCLES) && (state_nxt == SEQ_IDLE) && !ref_yield &&
-                        !(i_ref_abort && !i_ref_force);
+                        !(i_ref_abort && !i_ref_force) && !ref_drop;
 
   // A slot is late when its command cannot be decided in the slot cycle and
   // no earlier scheduled command of this rank is waiting or still running.

@@ -7,11 +7,17 @@
 // =============================================================================
 localparam int MAINT_ALERT_BOUND = 63;  // ALERT_n fall to first RFMab, cycles
 localparam int MAINT_DETECT = 3;  // synchronizer and detection register
-localparam int MAINT_DRAIN = 29;  // per-rank figure without B
+localparam int MAINT_DRAIN = 29;  // per-rank figure without the stop term
+localparam int MAINT_DRAIN_MIN_B = 2;  // stop term below which the drain request comes at f + 4
 localparam int MAINT_LARGEST_B = 34;
 localparam int MAINT_QUIET = 256;  // post-reset quiet time
 localparam int MAINT_FOLLOW_SLACK = 12;  // episode end to follow-on RFM
 localparam int MAINT_ENABLE_OFFSET = 1;  // ENABLE access phase to the grid origin
+
+// Per-rank ALERT-to-RFM figure: 29 + max(B, 2)
+function automatic int maint_rank_bound(int b);
+  return MAINT_DRAIN + ((b < MAINT_DRAIN_MIN_B) ? MAINT_DRAIN_MIN_B : b);
+endfunction
 
 localparam logic [APB_ADDR_W-1:0] MAINT_CNT_EPISODE = REG_GCNT_BASE + 12'h010;
 localparam logic [APB_ADDR_W-1:0] MAINT_CNT_PRD_RFM = REG_GCNT_BASE + 12'h000;
@@ -531,11 +537,11 @@ class maint_tests;
 
           any_ref = maint_first_ref(r, f - t_rfc, f + 5);
           if (any_ref < 0 && budget_b <= MAINT_LARGEST_B) begin
-            check(rfm <= f + MAINT_DRAIN + budget_b, $sformatf(
-                  "ALERT_n fell in cycle %0d, no refresh on rank %0d: expected RFMab within 29 + B = %0d cycles, seen %0d",
+            check(rfm <= f + maint_rank_bound(budget_b), $sformatf(
+                  "ALERT_n fell in cycle %0d, no refresh on rank %0d: expected RFMab within 29 + max(B, 2) = %0d cycles, seen %0d",
                   f,
                   r,
-                  MAINT_DRAIN + budget_b,
+                  maint_rank_bound(budget_b),
                   rfm - f
                   ));
           end
@@ -1528,7 +1534,8 @@ class maint_tests;
     maint_poll_status(STATUS_PERIODIC_LIVE, 1'b1, 3000, state_before, state_after);
     live = -1;
     for (int k = 1; k < 100; k++) begin
-      if (maint_boundary(k) > state_before && maint_boundary(k) <= state_after)
+      // Copied at the end of the boundary cycle, read as live from the next one
+      if (maint_boundary(k) >= state_before && maint_boundary(k) < state_after)
         live = maint_boundary(k);
     end
     model.periodic = 1'b1;

@@ -767,9 +767,9 @@ class prd_tests;
     check(demand_rfm > fall && demand_rfm <= fall + MAINT_ALERT_BOUND, $sformatf(
           "demand RFMab of rank 0 in %0d, expected within %0d of the fall in %0d", demand_rfm,
           MAINT_ALERT_BOUND, fall));
-    check(demand_rfm <= fall + MAINT_DRAIN + stop_bound, $sformatf(
-          "demand RFMab of rank 0 in %0d, expected within 29 + B = %0d of the fall in %0d",
-          demand_rfm, MAINT_DRAIN + stop_bound, fall));
+    check(demand_rfm <= fall + maint_rank_bound(stop_bound), $sformatf(
+          "demand RFMab of rank 0 in %0d, expected within 29 + max(B, 2) = %0d of the fall in %0d",
+          demand_rfm, maint_rank_bound(stop_bound), fall));
     check(demand_rfm + t_rfm() > slot, "the demand RFMab does not cover the slot");
     check(late >= demand_rfm + t_rfm() && late <= demand_rfm + t_rfm() + 4, $sformatf(
           "late scheduled RFMab expected from %0d, when tRFM ends, seen %0d",
