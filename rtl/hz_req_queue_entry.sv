@@ -121,6 +121,11 @@ module hz_req_queue_entry
   logic                     own_held;
   logic                     dep_open;
 
+  // Next own state of a live entry, free of the allocation select
+  throttle_t                throttle_keep;
+  logic                     exempt_keep;
+  logic                     pending_keep;
+
   bank_idx_t                bank;
   logic        [RANK_W-1:0] rank;
   row_effect_t              effect;
@@ -196,6 +201,10 @@ module hz_req_queue_entry
     next.off = i_off_phase[{rank, domain}];
     return next;
   endfunction
+
+  assign throttle_keep = throttle_update(throttle_r, domain_r);
+  assign exempt_keep   = exempt_r && !i_exempt_clear;
+  assign pending_keep  = pending_r && !i_col_issue;
 
   // Candidate dependants, all with this cycle's broadcasts applied
   assign dep_throttle_now = throttle_update(dep_throttle_r, dep_domain_r);
@@ -303,7 +312,7 @@ module hz_req_queue_entry
       end
 
       // Throttle of the own pair and of the dependant's pair
-      throttle_nxt     = throttle_update(throttle_r, domain_r);
+      throttle_nxt     = throttle_keep;
       dep_throttle_nxt = dep_throttle_now;
       if (i_exempt_clear) begin
         exempt_nxt = 1'b0;
@@ -335,7 +344,9 @@ module hz_req_queue_entry
     // A held entry activates on the budget of its dependant while that
     // domain's pair is free, and its row commands are charged there. A new
     // entry has no dependant yet, so its view is taken straight from the
-    // allocation inputs to keep the late throttle lookup short.
+    // allocation inputs to keep the late throttle lookup short. A live entry's
+    // view uses no allocation input, because the allocation select arrives
+    // late from the read split.
     if (i_alloc) begin
       own_held     = (i_alloc_throttle.budget && !i_alloc_exempt) || i_alloc_throttle.quota ||
                      i_alloc_throttle.off;
@@ -344,11 +355,12 @@ module hz_req_queue_entry
       charge_nxt   = i_alloc_domain;
       starving_nxt = 1'b0;
     end else begin
-      own_held     = (throttle_nxt.budget && !exempt_nxt) || throttle_nxt.quota || throttle_nxt.off;
+      own_held     = (throttle_keep.budget && !exempt_keep) || throttle_keep.quota ||
+                     throttle_keep.off;
       dep_open     = !i_free && (dep_free || wr_new_free || rd_new_free);
       blocked_nxt  = own_held && !dep_open;
-      charge_nxt   = (own_held && dep_open) ? lender : domain_nxt;
-      starving_nxt = pending_nxt && !blocked_nxt && wait_out;
+      charge_nxt   = (own_held && dep_open) ? lender : domain_r;
+      starving_nxt = pending_keep && !blocked_nxt && wait_out;
     end
   end
 
