@@ -83,7 +83,7 @@ counts, and 16 read and 8 write entries are the smallest depths that still hold 
 and write caps of a domain (16 and 8). Smaller values elaborate with width warnings and a wrong
 reset configuration, so they are not used.
 
-The small build of revision 9d287d2, which holds the final RTL of every unit, was synthesized
+The small build of revision 9d287d2 was synthesized
 with the first step of ``make pnr`` and timed with ``syn/timing.tcl``. It has 152,464 cells, of
 which 17,134 are flip-flops and 29 are register-file macros, and every unit meets the clock
 before placement at the slow corner. The following table gives the registers and the worst
@@ -244,8 +244,9 @@ Hold slack, fast corner (BC)       +3.8 ps           +0.3 ps           +6.1 ps
 Run time                           13 min            61 min            127 min
 =================================  ================  ================  ================
 
-The RTL of these units and the layout settings did not change after the revisions of their runs,
-but ``hz_bank_timing`` was laid out with the fixed-delay constraint of revision 586b792. Its final
+The RTL of ``hz_dfi_if`` and ``hz_bank_timing`` and the layout settings did not change after the
+revisions of their runs. ``hz_refresh`` changed after its run (section 4.4), so its layout is of
+the earlier RTL. ``hz_bank_timing`` was laid out with the fixed-delay constraint of revision 586b792. Its final
 layout was therefore timed again with ``syn/signoff.tcl`` after reading the final
 ``syn/constraint.sdc``, and ``scripts/check_pnr.py`` passed on that report too: setup +830.3 ps
 and hold +65.6 ps at ``WC``, setup +1,583.0 ps and hold +6.1 ps at ``BC``. Its run time does not
@@ -276,7 +277,13 @@ check for ``hz_refresh`` (WC setup +378.8 ps, BC hold +4.1 ps), ``hz_prac`` (+1,
 4.4 Netlist simulation
 ----------------------
 
-Both checks of ``syn/gate_sim.sh`` passed on the small-build netlist of revision 9d287d2, which
-holds the final RTL of every unit: every control output was known in all 64 cycles after reset
+Both checks of ``syn/gate_sim.sh`` passed on the small-build netlist of revision 9d287d2: every control output was known in all 64 cycles after reset
 from X in Icarus, and ``single_rw`` passed in Verilator. They also passed on the netlist of
 revision f345e27, before the change of ``hz_req_queue``.
+
+Two RTL changes came after revision 9d287d2, and neither the small build synthesis, the netlist
+checks nor the layouts above were run on them. ``hz_refresh_seq`` drops a demand refresh that is
+not yet decided when periodic mode goes live, which adds one term to the conditions of three
+sequencer states, so the layout of ``hz_refresh`` in section 4.3 is of the RTL before it. The
+request queue entry forms its held, charge and starving view of a live entry without the
+allocation input, which gives the same logic with a shorter path (section 2).

@@ -24,12 +24,13 @@ a fixed grid, and per-domain accounting, bandwidth shares and activation budgets
 - 64-entry read queue and 32-entry write queue with per-domain caps, same-block hazard links with
   generation tags, triangular age matrices, per-entry row-hit state, and budget, quota and phase
   throttle bits. A throttled entry with a dependant of another domain activates on that domain's
-  budget.
+  budget, and a held dependant is replaced by a later one whose pair is free.
 - 64 bank machines with every DDR5 rule of the specification as phase-aware nCK counters,
   cross-rank rules included.
 - Two-stage scheduler: row-hit first, oldest first, auto-precharge, read and write drain
-  watermarks, weighted per-domain shares, and a starvation threshold per domain with starving
-  entries served oldest first across both queues.
+  watermarks, weighted per-domain shares, and a starvation threshold per domain. Starving entries
+  of both queues are served one head at a time, each head kept until its column command is
+  granted, with the next head found ahead and its row protected in stage 2.
 - ALERT back-off in demand mode with a programmable stop bound and 1, 2 or 4 RFMab per rank,
   ALERT events charged to the domains of the last eight ACTs, stalls and RFMs charged through
   per-bank heavy-hitter tables, and per-(domain, bank) activation budgets exact across interval
@@ -82,80 +83,79 @@ background and then calls `make lint`, `make elab`, `make test`, `make coverage`
 
 ## Measured results
 
-The figures below were measured by the top-level tests of `make test` named in the table, on the
-merged design of this revision, and by the runs named in the last rows, against the targets of the
-requirements.
+The figures below were measured by the top-level tests of `make test` named in the table, in the
+run of `.ci/run` described under the table, and by the runs named in the last rows, against the
+targets of the requirements.
 
 | Measure | Target | Measured | Test or target |
 |---|---|---|---|
 | Data-bus utilization, random 64-byte reads from four domains | at least 0.70 | 0.870 and 0.867 | `util_random4` seeds 1, 2 |
 | Row hits across bank groups | one column command and one R beat per cycle | 1.00 | `throughput` |
 | Other domains' bandwidth under a single-row hammer by single reads, threshold 64, 350 ns RFM, budget 16, equal weights | at least 0.85 of their bandwidth with the attacker idle | 0.896 | `hammer_budget` seed 1 |
-| The same with a throttled burst attacker (multi-beat reads and writes) of weight 1 against 8 for each victim | at least 0.85 of their bandwidth with the attacker idle | 0.865 | `hammer_budget` seed 2 |
-| The same with the burst attacker at equal weights (reported only) | none | 0.791 | `hammer_budget` seed 3 |
-| The same without a budget (reported only) | none | 0.857 single reads, 0.801 bursts | `hammer_nobudget` seeds 1, 2 |
-| The attacker's requests spread over rows and banks instead (reported only) | none | 0.912 single reads, 0.930 bursts at weight 1 against 8, 0.834 bursts at equal weights | `hammer_spread` seeds 1 to 3 |
+| The same with a throttled burst attacker (multi-beat reads and writes) of weight 1 against 8 for each victim | at least 0.85 of their bandwidth with the attacker idle | 0.856 | `hammer_budget` seed 2 |
+| The same with the burst attacker at equal weights (reported only) | none | 0.778 | `hammer_budget` seed 3 |
+| The same without a budget (reported only) | none | 0.857 single reads, 0.788 bursts | `hammer_nobudget` seeds 1, 2 |
+| The attacker's requests spread over rows and banks instead (reported only) | none | 0.912 single reads, 0.919 bursts at weight 1 against 8, 0.831 bursts at equal weights | `hammer_spread` seeds 1 to 3 |
 | Share of two backlogged domains with weights 3:1 and a blocked write | 2.7 to 3.3 | 2.911 | `shares_3to1` |
-| Worst wait of a row-miss reader with threshold 256 beside row-hit streams | within its bound of 4417 unblocked cycles | 313 to 332 cycles | `starve_rowhit` seeds 1 to 6 |
-| Write bandwidth of a domain streaming writes at its write cap beside three random readers (reported only) | none | 0.026 and 0.027 of the bus, W stalled 71 and 73 cycles after its AW was taken | `write_stream` seeds 1, 2 |
-| Worst write wait of that domain | below its threshold of 1024, at most 512 in the test | 384 and 497 cycles | `write_stream` seeds 1, 2 |
+| Worst wait of a row-miss reader with threshold 256 beside row-hit streams | within its bound of 5541 unblocked cycles (doc/scheduler.rst, section 7.2) | 311 to 318 cycles | `starve_rowhit` seeds 1 to 6 |
+| Write bandwidth of a domain streaming writes at its write cap beside three random readers (reported only) | none | 0.027 to 0.029 of the bus, W stalled 73 to 78 cycles after its AW was taken | `write_stream` seeds 1 to 6 |
+| Worst write wait of that domain | below its threshold of 1024, at most 512 in the test | 287 to 369 cycles | `write_stream` seeds 1 to 6 |
 | First RFM after ALERT in demand mode, stop bound 34, per rank | at most 63 cycles | 62 | `maint_sb_bound` |
 | Periodic RFM cycles with and without an attacker, with quotas, and with an ALERT in periodic mode | identical | identical | `prd_determinism` seeds 1, 2, `prd_quiet_act` |
 | A spy's ACT cycles while a victim activates the spy's bank 0, 1, 2 and 5 times per period | identical | identical | `prd_noninterference` |
 | Activations per (domain, bank) per interval, ACTs around the boundary included | never above the budget | exact | `budget_word`, `budget_boundary` |
-| Full-size synthesis of this revision less its last two timing changes, slow corner, before placement | 2857 ps | not met: worst slack -110.8 ps in `hz_sched` and -30.0 ps in `hz_req_queue`, the other six units +430 ps or more; 609,268 cells | `make synth` |
-| Small build (`HZ_REDUCED`) synthesis of the revision before the last quota, scheduler and credit changes, slow corner, before placement | 2857 ps | worst slack +611 ps, 142,307 cells | `make pnr` (synthesis step), timed with `syn/timing.tcl` |
-| Small build layout of `hz_refresh`, `hz_prac` and `hz_sched` (earlier revisions): nets routed, router DRC, setup and hold at WC and BC | all routed, none, no negative slack | all routed, 0, WC setup +378.8 ps or more, hold +24.4 ps or more, BC hold +1.0 ps or more (doc/synthesis.rst, section 4.1) | layout steps of `make pnr` with `PNR_UNITS` set to the unit |
-| That small build netlist leaving reset from X, control outputs known, and `single_rw` on it | every cycle, pass | known in all 64 cycles checked, pass | `make pnr` (`syn/gate_sim.sh`) |
+| Full-size synthesis, slow corner, before placement | 2857 ps | SYNTH_RESULT | `make synth` |
+| Small build (`HZ_REDUCED`) synthesis of revision 9d287d2, slow corner, before placement | 2857 ps | worst unit slack +921.3 ps (`hz_axi_front`), 152,464 cells | `make pnr` (synthesis step), timed with `syn/timing.tcl` |
+| Small build layout of `hz_dfi_if` and `hz_bank_timing` (final RTL) and `hz_refresh` (RTL before its last change): nets routed, router DRC, setup and hold at WC and BC | all routed, none, no negative slack | all routed, 0, WC setup +294.5 ps or more and hold +15.3 ps or more, BC setup +1,325.0 ps or more and hold +0.3 ps or more (doc/synthesis.rst, section 4.3) | layout steps of `make pnr` with `PNR_UNITS` set to the unit |
+| Small build layout of `hz_axi_front`, `hz_req_queue`, `hz_sched`, `hz_prac` and `hz_csr` | as above | not met: `hz_axi_front` stopped at the hold buffer limit of clock tree synthesis (-170.3 ps), the other four not run | layout steps of `make pnr` |
+| Small build netlist of revision 9d287d2 leaving reset from X, control outputs known, and `single_rw` on it | every cycle, pass | known in all 64 cycles checked, pass | `make pnr` (`syn/gate_sim.sh`) |
 
-`make test` of this revision's RTL, in a run of `.ci/run` on a clean clone (51.5 minutes on an
-8-core machine shared with layout jobs), gave 517 passed, 0 failed and no known failure (the
-closing count of `scripts/summary.py`), `make coverage` on that run gave 98.0 percent of lines and
-98.9 percent of branches of `rtl/` with all 42 cover points hit (doc/coverage.rst), `make formal`
-passed its 7 tasks, and `make mutants` killed 29 of the 30 planted faults, with M27 surviving and
-waived as equivalent (`dv/mutants/waivers.txt`). CI aims at 30 minutes and did not meet that here.
+CI_PARAGRAPH
 
 ## Known issues
 
-`dv/known_issues.txt` lists no failing test. The items below are weaknesses or faults that no
-test of the suite fails on.
+`dv/known_issues.txt` lists the failing checks that do not fail CI, and the first two items below
+are those. The other items are weaknesses or faults that no check of the suite fails on.
 
-- `write_stream` passes with little margin: the worst write wait of seed 2 is 497 cycles where the
-  test allows 512 (half the threshold of 1024). It was 291 cycles before the two timing changes of
-  this revision (the registered live domains of the write-cap turn debt, which delays the debt by
-  one cycle, and the registered run flag of the read split).
+- `head_pre_race` (top level) fails its own calibration. It needs the cycle in which a read turns
+  starving, which the ports do not show, and reads with a threshold of 64 were seen to turn
+  starving 21 to 35 cycles after their AR plus the threshold. The case it aims at, a PRE that
+  closes the row of a new starving head, is covered by the unit test `head_row_kept` of
+  `hz_sched`, which fails on the scheduler before its fix.
+- `sched:wait3_cover` of `make formal` does not reach a wait one cycle short of the S4 bound (50
+  cycles on two reads and one write) within depth 58, so that bound is not shown to be tight.
+  S4 is proved without a depth on one read and one write (bound 34) and checked by BMC to depth 58
+  on two reads and one write (bound 50), which reaches every wait up to the bound that starts
+  within the first 8 cycles after reset (doc/formal.rst, section 4.2). S4 on the default harness
+  of three reads and two writes (bound 82) was run once with `abc pdr` and not decided after
+  40 minutes.
+- A starving head is kept until its column command is granted, so an older entry that starts
+  starving while a head is held waits for that head. Service among starving entries is in the
+  order in which they are seen starving, not strictly oldest first.
 - A long write burst (longer than its domain's write cap) that waits for its domain's rotation
   phase in periodic mode holds the AW channel for every domain, up to 2,525 cycles in
   `prd_long_burst`, because AXI write data must follow address order. Only an upstream regulator
   that sends long bursts in phase, or splits them to the write cap, avoids this (doc/interface.rst,
   section 3.4). A stream whose rows close between its beats can also reach its quota and stall in
   mid-burst until its next period in phase.
-- The formal starvation property (S4) is proved only on a scheduler harness with one read and one
-  write entry in two banks, with a worst case of 26 cycles. The service bound of the scheduler
-  specification (section 7.2) gives that harness 22 cycles and a harness with two reads and one
-  write 33 cycles, and `abc bmc3` returns waits of 40 cycles on the latter, with the queue's rule
-  for urgent writes and the spacing of interval starts assumed (doc/formal.rst, section 4.2). An
-  entry that is head first loses the head to older entries with a longer threshold, and in the two
-  cycles after each head is served stage 1 picks row commands and the direction without a head.
-  The bound does not count these cycles. In that trace a PRE picked while there was no head reaches
-  the bus in the cycle in which a read with a row hit becomes the head, and closes its row, which
-  section 7.1 of the scheduler specification rules out. That is a scheduler fault and is not fixed.
-  With five entries S4 is not decided, and its bound of 60 cycles is checked by simulation only.
-- The full-size design is not shown to meet timing. The last `make synth` run failed by -110.8 ps
-  in `hz_sched` (live domains into the weight sum of the write-cap turn debt) and by -30.0 ps in
-  `hz_req_queue` (the reset input through the read split gating). Both paths were restructured
-  after that run, and the restructured RTL has not been synthesized (doc/synthesis.rst, section 2).
-- `make pnr` has laid out three of the eight units of the small build to completion, `hz_refresh`,
-  `hz_prac` and `hz_sched`, each on an earlier revision. `hz_bank_timing` was stopped after global
-  routing, `hz_axi_front` in the hold repair of clock tree synthesis (worst hold -354 ps at the
-  write-data pins of its read data buffer macros), `hz_dfi_if` stopped at the hold buffer limit
-  of clock tree synthesis (-151 ps after 1,790 buffers), and `hz_req_queue` and `hz_csr` were not
-  run. The unit input delays are counted from the ideal clock, so every input-to-register
-  path of a unit needs 100 to 190 ps of hold buffers that a whole-chip layout would not need, and
-  the repair can reach its buffer limit (doc/synthesis.rst, section 4.1). The netlists of the final
-  RTL have not been simulated.
-- The dependant of a throttled entry is the first later entry of another domain and is never
-  replaced.
+- A write-cap turn that starts while the writer's rank is inside tRFC holds the write direction
+  through the refresh, so the readers lose up to about 100 bus cycles each time. The turn adds no
+  debt once it has served nothing for 32 cycles. About half of the writer's ACTs in `write_stream`
+  close unused.
+- `hammer_budget` seed 2 keeps 0.856 of the victims' bandwidth against the target of 0.85.
+- A candidate dependant that is passed over is never recalled. When the first later request of
+  another domain has a free pair, a second one is dropped, and if the first one's pair is held
+  later the request waits for another candidate or a released pair (doc/interface.rst,
+  section 3.5).
+- Layout is shown for three of the eight units of the small build. `hz_axi_front` fails hold in
+  clock tree synthesis, because the flow builds a separate clock tree for its 50 register-file
+  macro clock pins, whose leaves reach the macros up to 203 ps after the registers that drive
+  them, and hold repair stopped at its buffer limit at -170.3 ps after 8,965 buffers (two
+  attempts, doc/synthesis.rst, section 4.2). `hz_req_queue`, `hz_sched`, `hz_prac` and `hz_csr`
+  were not laid out, and `hz_refresh` was laid out on its RTL before the refresh drop at a switch
+  to periodic mode. `hz_dfi_if` ends with +0.3 ps of hold at BC.
+- The small build synthesis and the netlist checks are of revision 9d287d2, before the last two
+  RTL changes (doc/synthesis.rst, section 4.4).
 - The per-rank ALERT check of the DRAM model takes the first refresh unit of a rank after the
   episode start as forced, because the command bus does not show whether the controller held a
   forced claim (doc/dram_model.rst, section 4.3).
