@@ -104,13 +104,17 @@ targets of the requirements.
 | Periodic RFM cycles with and without an attacker, with quotas, and with an ALERT in periodic mode | identical | identical | `prd_determinism` seeds 1, 2, `prd_quiet_act` |
 | A spy's ACT cycles while a victim activates the spy's bank 0, 1, 2 and 5 times per period | identical | identical | `prd_noninterference` |
 | Activations per (domain, bank) per interval, ACTs around the boundary included | never above the budget | exact | `budget_word`, `budget_boundary` |
-| Full-size synthesis, slow corner, before placement | 2857 ps | SYNTH_RESULT | `make synth` |
+| Full-size synthesis, slow corner, before placement | 2857 ps | revision 5773884, before the last two RTL changes: not met, worst slack -157.9 ps in `hz_req_queue` (allocation select from the read split into the entries' charged domain), the other seven units +455.9 ps or more | `make synth` |
 | Small build (`HZ_REDUCED`) synthesis of revision 9d287d2, slow corner, before placement | 2857 ps | worst unit slack +921.3 ps (`hz_axi_front`), 152,464 cells | `make pnr` (synthesis step), timed with `syn/timing.tcl` |
 | Small build layout of `hz_dfi_if` and `hz_bank_timing` (final RTL) and `hz_refresh` (RTL before its last change): nets routed, router DRC, setup and hold at WC and BC | all routed, none, no negative slack | all routed, 0, WC setup +294.5 ps or more and hold +15.3 ps or more, BC setup +1,325.0 ps or more and hold +0.3 ps or more (doc/synthesis.rst, section 4.3) | layout steps of `make pnr` with `PNR_UNITS` set to the unit |
 | Small build layout of `hz_axi_front`, `hz_req_queue`, `hz_sched`, `hz_prac` and `hz_csr` | as above | not met: `hz_axi_front` stopped at the hold buffer limit of clock tree synthesis (-170.3 ps), the other four not run | layout steps of `make pnr` |
 | Small build netlist of revision 9d287d2 leaving reset from X, control outputs known, and `single_rw` on it | every cycle, pass | known in all 64 cycles checked, pass | `make pnr` (`syn/gate_sim.sh`) |
 
-CI_PARAGRAPH
+`.ci/run` on a clean clone of revision ee6bb72 (the RTL of this revision less the last change of
+the request queue entry, which gives the same logic) on an 8-core machine gave 533 passed, 0 failed
+and one known failure in `make test` (the closing count of `scripts/summary.py`, 8.2 minutes of
+wall time for the stage) and 98.0 percent of lines and 98.9 percent of branches of `rtl/` with all
+42 cover points hit in `make coverage`. That run was stopped in `make mutants`.
 
 ## Known issues
 
