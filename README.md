@@ -110,7 +110,7 @@ targets of the requirements.
 | Small build layout of `hz_axi_front`, `hz_req_queue`, `hz_sched`, `hz_prac` and `hz_csr` | as above | not met: `hz_axi_front` stopped at the hold buffer limit of clock tree synthesis (-170.3 ps), the other four not run | layout steps of `make pnr` |
 | Small build netlist of revision 9d287d2 leaving reset from X, control outputs known, and `single_rw` on it | every cycle, pass | known in all 64 cycles checked, pass | `make pnr` (`syn/gate_sim.sh`) |
 
-`.ci/run` on a clean clone of revision ee6bb72 (the RTL of this revision less the last change of
+`.ci/run` on a clean clone of revision 473e35a (the RTL of this revision less the last change of
 the request queue entry, which gives the same logic) on an 8-core machine gave 533 passed, 0 failed
 and one known failure in `make test` (the closing count of `scripts/summary.py`, 8.2 minutes of
 wall time for the stage) and 98.0 percent of lines and 98.9 percent of branches of `rtl/` with all
