@@ -100,28 +100,24 @@ first.
 =========
 
 The figures below come from ``make test`` and ``make coverage`` of this revision, run by
-``.ci/run`` on a clean clone on an 8-core machine shared with other jobs. The run contains every
-unit and top-level test of the suite (517 runs, the unit tests of ``hz_bank_timing`` without
-coverage, section 2). The following table gives the result of ``scripts/coverage.py`` on the
-merged file.
+``.ci/run`` on a clean clone on an 8-core machine. The run contains every unit and top-level test
+of the suite (534 runs, the unit tests of ``hz_bank_timing`` without coverage, section 2). The
+following table gives the result of ``scripts/coverage.py`` on the merged file.
 
 =================  ==========  ===========  ============  =======
 Measure            Hit         Total        Excluded      Result
 =================  ==========  ===========  ============  =======
-RTL line points    529         540          46            98.0 %
-RTL branch points  740         748          34            98.9 %
+RTL line points    544         555          46            98.0 %
+RTL branch points  748         756          34            98.9 %
 Cover points       42          42           none          100 %
 =================  ==========  ===========  ============  =======
 
 Every cover point of section 3 was hit. The least covered files are ``hz_refresh_window.sv`` (6 of
-7 points), ``hz_sched_elig.sv`` (14 of 15), ``hz_csr.sv`` (108 of 114), ``hz_refresh_seq.sv`` (145
-of 152), ``hz_sched_dir.sv`` (50 of 52) and ``hz_refresh.sv`` (100 of 102). The 19 points not hit
-are listed at the end of ``build/coverage/report.txt``. Six are in the functions of ``hz_csr.sv``
-that give the width and position of each timing register, which are evaluated at elaboration, and
-one is the saturation of the quiet-window cycle counter of ``hz_refresh_window.sv``, which the
-window of no test is long enough to reach. The others are single cases of the refresh unit and its
-sequencer, the direction policy and the eligibility filter, which were not read further.
-
-The coverage build runs the tests about 1.5 times slower than the build without coverage
-(``util_random4`` seed 1 took 6.0 s against 3.9 s, and three ``hz_refresh`` unit tests 4.7 s
-against 3.3 s).
+7 points), ``hz_csr.sv`` (48 of 54), ``hz_sched_elig.sv`` (14 of 15), ``hz_refresh_seq_cmd.sv``
+(31 of 33), ``hz_refresh_seq.sv`` (116 of 121), ``hz_sched_dir.sv`` (56 of 58), ``hz_refresh.sv``
+(44 of 45) and ``hz_refresh_policy.sv`` (56 of 57). The points not hit are listed at the end of
+``build/coverage/report.txt``. Six are in the functions of ``hz_csr.sv`` that give the width and
+position of each timing register, which are evaluated at elaboration, and one is the saturation of
+the quiet-window cycle counter of ``hz_refresh_window.sv``, which the window of no test is long
+enough to reach. The others are single cases of the refresh unit and its sequencer, the direction
+policy and the eligibility filter, which were not read further.
