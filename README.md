@@ -110,11 +110,19 @@ targets of the requirements.
 | Small build layout of `hz_axi_front`, `hz_req_queue`, `hz_sched`, `hz_prac` and `hz_csr` | as above | not met: `hz_axi_front` stopped at the hold buffer limit of clock tree synthesis (-170.3 ps), the other four not run | layout steps of `make pnr` |
 | Small build netlist of revision 9d287d2 leaving reset from X, control outputs known, and `single_rw` on it | every cycle, pass | known in all 64 cycles checked, pass | `make pnr` (`syn/gate_sim.sh`) |
 
-`.ci/run` on a clean clone of revision 473e35a (the RTL of this revision less the last change of
-the request queue entry, which gives the same logic) on an 8-core machine gave 533 passed, 0 failed
-and one known failure in `make test` (the closing count of `scripts/summary.py`, 8.2 minutes of
-wall time for the stage) and 98.0 percent of lines and 98.9 percent of branches of `rtl/` with all
-42 cover points hit in `make coverage`. That run was stopped in `make mutants`.
+`.ci/run` on a clean clone of revision 2d1f23f, which holds the RTL and tests of this revision,
+took 20.0 minutes of wall time on an 8-core machine, with a full-size synthesis running beside it
+for the whole run. The CI aim is 30 minutes. The following table gives each stage as `.ci/run`
+printed it.
+
+| Stage | Wall time | Result |
+|---|---|---|
+| `make lint` | 30 s | pass |
+| `make elab` | 20 s | pass |
+| `make test` | 8.9 min | 533 passed, 0 failed, 1 known failure (the closing count of `scripts/summary.py`) |
+| `make coverage` | 8 s | 98.0 percent of lines and 98.9 percent of branches of `rtl/`, all 42 cover points hit (doc/coverage.rst) |
+| `make mutants` | 8.2 min | 29 of the 30 planted faults killed, M27 survived and waived as equivalent (`dv/mutants/waivers.txt`) |
+| `make formal` (in the background from the start) | 20.0 min | 8 tasks and simulations passed, `sched:wait3_cover` failed at its time limit and is a known issue |
 
 ## Known issues
 
