@@ -47,18 +47,33 @@ check and not sign-off.
 2 Full-size synthesis
 =====================
 
-``make synth`` was started on revision 35e51b5 with ``NUM_CORES=3`` beside the layout runs of
-section 4.3 and the simulations of other work. Yosys was killed by signal 9 after 1 h 58 min, while
-ABC was mapping the bank timing units and the machine's free memory was near zero. Its peak by then
-was 2.09 GB, before the end of technology mapping, so the full memory need of the run is not known.
-It was not started again, so the full-size design of the final RTL has not been synthesized and is
-not shown to meet timing.
+``make synth`` was run on revision 5773884 on an otherwise idle machine. It took 54 minutes with a
+peak of 3.6 GB. The following table gives the registers and the worst register slack of each unit
+at the slow corner before placement.
 
-The last full-size run, on an older revision (before the registered live domains of the
-write-cap turn debt and the registered run flag of the read split), gave 609,268 cells, of which
-49,499 are flip-flops and 23 are register-file macros, and failed in ``hz_sched`` (-110.8 ps) and
-``hz_req_queue`` (-30.0 ps). Both changes are in revision 35e51b5 and later, but neither has been
-synthesized at full size.
+==================  =========  ==========
+Unit                Registers  Slack (ps)
+==================  =========  ==========
+``hz_axi_front``    9,817      +455.9
+``hz_req_queue``    12,343     -157.9
+``hz_bank_timing``  5,237      +1,150.0
+``hz_sched``        4,246      +560.2
+``hz_dfi_if``       1,173      +1,874.3
+``hz_refresh``      1,043      +1,106.8
+``hz_prac``         8,245      +1,530.9
+``hz_csr``          7,659      +1,259.2
+==================  =========  ==========
+
+The scheduler, which failed by -110.8 ps in an earlier run, now meets the clock with the registered
+live domains of the write-cap turn debt and the held head of section 7 of the scheduler
+specification. The failing path of ``hz_req_queue`` started at the free count of the read free
+list, ran through the round-robin split pick of ``hz_axi_front`` into the allocation select of the
+read entries (a net of fanout 128 with no buffer, 599 ps) and then through the held and charge
+logic of the entry into ``charge_r`` (2,946 ps against 2,788 ps required). The allocation select
+reached that logic through the next-state multiplexers of the entry's own throttle, exemption and
+pending bits, although a live entry's view never depends on it. The entry now forms that view from
+its registers alone, so the select drives only the last multiplexer. The logic is the same, and
+the changed entry has not been synthesized at full size.
 
 3 Small build
 =============
