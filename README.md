@@ -159,6 +159,10 @@ are those. The other items are weaknesses or faults that no check of the suite f
   another domain has a free pair, a second one is dropped, and if the first one's pair is held
   later the request waits for another candidate or a released pair (doc/interface.rst,
   section 3.5).
+- The full-size design is not shown to meet timing. `make synth` of revision 5773884 failed by
+  -157.9 ps in `hz_req_queue`, on the allocation select of the read entries, and the restructure
+  of the entry that followed it has not been synthesized at full size (doc/synthesis.rst,
+  section 2).
 - Layout is shown for three of the eight units of the small build. `hz_axi_front` fails hold in
   clock tree synthesis, because the flow builds a separate clock tree for its 50 register-file
   macro clock pins, whose leaves reach the macros up to 203 ps after the registers that drive
