@@ -224,9 +224,14 @@ tasks and the scheduler harness simulation were not rerun.
 
 The harness simulations of section 5 passed on the revision before that move (``alert_rfm``
 212 s, ``sched`` 661 s, longest cooperative wait 42 cycles on the default harness). No single run of the whole set was
-made on this revision. Started longest first on three jobs, with ``sched:wait3_cover`` stopped at
-the limit of 1200 s, the times above give an estimated 27 minutes of wall-clock time on this
-loaded machine, above the aim of 25 minutes. The times were not measured on an idle machine.
+made on this revision before the run below.
+
+In the run of ``.ci/run`` on a clean clone of revision 2d1f23f (three jobs beside the other CI
+stages on an 8-core machine), ``make formal`` took 20 minutes of wall-clock time and gave
+``alert_rfm:cover`` 149 s, ``sched:wait3`` 191 s, ``sched:wait`` 68 s, ``alert_rfm:bmc_free``
+146 s, ``sched:wait_reach`` 9 s (counterexample as expected), ``sched:prove`` 82 s, and the
+harness simulations 63 s and 130 s, all passing. ``sched:wait3_cover`` reached its limit of
+1200 s and is reported as known (section 4.2).
 
 The bank list of the scheduler harness is built from the field widths of ``hz_pkg`` in this
 revision. Before, the fourth bank (rank 1) was written as a 6-bit constant, which the small build
