@@ -47,33 +47,37 @@ check and not sign-off.
 2 Full-size synthesis
 =====================
 
-``make synth`` was run on revision 5773884 on an otherwise idle machine. It took 54 minutes with a
-peak of 3.6 GB. The following table gives the registers and the worst register slack of each unit
-at the slow corner before placement.
+``make synth`` of revision 2d1f23f, which holds the final RTL, gave 667,926 cells, of which 49,740
+are flip-flops and 23 are register-file macros, and every unit meets the clock at the slow corner
+before placement. The run took 37 minutes beside a run of ``.ci/run``, with a peak of 3.6 GB. The
+worst path of the whole design, ports included, has +283.6 ps of slack. The following table gives
+the registers and the worst register slack of each unit, with the figures of revision 5773884,
+the run before the last change of the request queue entry.
 
-==================  =========  ==========
-Unit                Registers  Slack (ps)
-==================  =========  ==========
-``hz_axi_front``    9,817      +455.9
-``hz_req_queue``    12,343     -157.9
-``hz_bank_timing``  5,237      +1,150.0
-``hz_sched``        4,246      +560.2
-``hz_dfi_if``       1,173      +1,874.3
-``hz_refresh``      1,043      +1,106.8
-``hz_prac``         8,245      +1,530.9
-``hz_csr``          7,659      +1,259.2
-==================  =========  ==========
+==================  =========  ==========  ==========
+Unit                Registers  2d1f23f     5773884
+==================  =========  ==========  ==========
+``hz_axi_front``    9,817      +455.9      +455.9
+``hz_req_queue``    12,343     +283.6      -157.9
+``hz_bank_timing``  5,237      +1,111.3    +1,150.0
+``hz_sched``        4,246      +560.2      +560.2
+``hz_dfi_if``       1,173      +1,874.3    +1,874.3
+``hz_refresh``      1,043      +1,085.7    +1,106.8
+``hz_prac``         8,245      +1,533.7    +1,530.9
+``hz_csr``          7,659      +1,259.2    +1,259.2
+==================  =========  ==========  ==========
 
-The scheduler, which failed by -110.8 ps in an earlier run, now meets the clock with the registered
+The scheduler, which failed by -110.8 ps in an earlier run, meets the clock with the registered
 live domains of the write-cap turn debt and the held head of section 7 of the scheduler
-specification. The failing path of ``hz_req_queue`` started at the free count of the read free
-list, ran through the round-robin split pick of ``hz_axi_front`` into the allocation select of the
-read entries (a net of fanout 128 with no buffer, 599 ps) and then through the held and charge
-logic of the entry into ``charge_r`` (2,946 ps against 2,788 ps required). The allocation select
-reached that logic through the next-state multiplexers of the entry's own throttle, exemption and
-pending bits, although a live entry's view never depends on it. The entry now forms that view from
-its registers alone, so the select drives only the last multiplexer. The logic is the same, and
-the changed entry has not been synthesized at full size.
+specification. The failing path of ``hz_req_queue`` in revision 5773884 started at the free count
+of the read free list, ran through the round-robin split pick of ``hz_axi_front`` into the
+allocation select of the read entries (a net of fanout 128 with no buffer, 599 ps) and then
+through the held and charge logic of the entry into ``charge_r`` (2,946 ps against 2,788 ps
+required). The allocation select reached that logic through the next-state multiplexers of the
+entry's own throttle, exemption and pending bits, although a live entry's view never depends on
+it. The entry now forms that view from its registers alone, so the select drives only the last
+multiplexer. The logic is the same, and the worst path of the unit is now the entries'
+``blocked_r``.
 
 3 Small build
 =============

@@ -104,7 +104,7 @@ targets of the requirements.
 | Periodic RFM cycles with and without an attacker, with quotas, and with an ALERT in periodic mode | identical | identical | `prd_determinism` seeds 1, 2, `prd_quiet_act` |
 | A spy's ACT cycles while a victim activates the spy's bank 0, 1, 2 and 5 times per period | identical | identical | `prd_noninterference` |
 | Activations per (domain, bank) per interval, ACTs around the boundary included | never above the budget | exact | `budget_word`, `budget_boundary` |
-| Full-size synthesis, slow corner, before placement | 2857 ps | revision 5773884, before the last two RTL changes: not met, worst slack -157.9 ps in `hz_req_queue` (allocation select from the read split into the entries' charged domain), the other seven units +455.9 ps or more | `make synth` |
+| Full-size synthesis of revision 2d1f23f (final RTL), slow corner, before placement | 2857 ps | met: worst path +283.6 ps (`hz_req_queue`), every unit non-negative, 667,926 cells, 49,740 flip-flops, 23 macros | `make synth` |
 | Small build (`HZ_REDUCED`) synthesis of revision 9d287d2, slow corner, before placement | 2857 ps | worst unit slack +921.3 ps (`hz_axi_front`), 152,464 cells | `make pnr` (synthesis step), timed with `syn/timing.tcl` |
 | Small build layout of `hz_dfi_if` and `hz_bank_timing` (final RTL) and `hz_refresh` (RTL before its last change): nets routed, router DRC, setup and hold at WC and BC | all routed, none, no negative slack | all routed, 0, WC setup +294.5 ps or more and hold +15.3 ps or more, BC setup +1,325.0 ps or more and hold +0.3 ps or more (doc/synthesis.rst, section 4.3) | layout steps of `make pnr` with `PNR_UNITS` set to the unit |
 | Small build layout of `hz_axi_front`, `hz_req_queue`, `hz_sched`, `hz_prac` and `hz_csr` | as above | not met: `hz_axi_front` stopped at the hold buffer limit of clock tree synthesis (-170.3 ps), the other four not run | layout steps of `make pnr` |
@@ -159,10 +159,6 @@ are those. The other items are weaknesses or faults that no check of the suite f
   another domain has a free pair, a second one is dropped, and if the first one's pair is held
   later the request waits for another candidate or a released pair (doc/interface.rst,
   section 3.5).
-- The full-size design is not shown to meet timing. `make synth` of revision 5773884 failed by
-  -157.9 ps in `hz_req_queue`, on the allocation select of the read entries, and the restructure
-  of the entry that followed it has not been synthesized at full size (doc/synthesis.rst,
-  section 2).
 - Layout is shown for three of the eight units of the small build. `hz_axi_front` fails hold in
   clock tree synthesis, because the flow builds a separate clock tree for its 50 register-file
   macro clock pins, whose leaves reach the macros up to 203 ps after the registers that drive
