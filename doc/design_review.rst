@@ -126,8 +126,8 @@ it. Tests that fail are named with their result and are listed in dv/known_issue
        mux estimates at 3.2 ns against 2.857 ns.
      - Stage 2 registers grant indexes and the issue stage reads the fields. Masks are precomputed
        in stage 1.
-     - ``make synth`` with the scheduler paths reported (doc/synthesis.rst, section 2). The
-       scheduler meets 2857 ps at the slow corner before placement, with +560.2 ps of slack.
+     - ``make synth`` with the scheduler paths reported (doc/synthesis.rst, section 2). Every
+       unit meets 2857 ps at the slow corner before placement, the scheduler with +560.2 ps.
    * - R12
      - medium
      - With a budget RAM word indexed by bank group, two ACTs of one domain to BG0 and BG1 one cycle
