@@ -92,9 +92,13 @@ export OUT LIMIT SIZES root
 } | xargs -P "$JOBS" -L 1 bash -c 'run_$0 "$1"' | tee "$OUT/results.txt"
 
 # Tasks listed in dv/known_issues.txt are reported but do not fail the run
-known=$(grep -v '^#' dv/known_issues.txt | cut -d' ' -f1)
-known_failed=$(grep '^FAIL' "$OUT/results.txt" | cut -d' ' -f2 | grep -cxF "$known")
-grep '^FAIL' "$OUT/results.txt" | grep -wF "$known" | sed 's/^FAIL/KNOWN/'
+known_failed=0
+while read -r verdict name rest; do
+  if python3 scripts/summary.py --known "$name"; then
+    echo "KNOWN $name $rest"
+    known_failed=$((known_failed + 1))
+  fi
+done < <(grep '^FAIL' "$OUT/results.txt")
 
 expected=$(( $(echo $PROOFS | wc -w) + $(echo $SIMS | wc -w) ))
 passed=$(grep -c '^PASS' "$OUT/results.txt")

@@ -2,11 +2,14 @@
 # =============================================================================
 # summary.py : collect test results and known issues
 # =============================================================================
-"""Read PASS/FAIL lines, apply dv/known_issues.txt and print the closing line."""
+"""Read PASS/FAIL lines, apply dv/known_issues.txt and print the closing line.
+
+With --known NAME the script only tells whether NAME is a known issue, by its
+exit status, for formal/run.sh.
+"""
 import pathlib
 import sys
 
-results_dir = pathlib.Path(sys.argv[1])
 known_path = pathlib.Path("dv/known_issues.txt")
 
 known = {}
@@ -16,6 +19,12 @@ if known_path.is_file():
         if line and not line.startswith("#"):
             name, _, reason = line.partition(" ")
             known[name] = reason
+
+# Known issue lookup
+if len(sys.argv) == 3 and sys.argv[1] == "--known":
+    sys.exit(0 if sys.argv[2] in known else 1)
+
+results_dir = pathlib.Path(sys.argv[1])
 
 passed, failed, known_failed, unparsed = [], [], [], []
 files = sorted(results_dir.glob("*.txt"))
