@@ -50,7 +50,9 @@ it. Tests that fail are named with their result and are listed in dv/known_issue
        starvation threshold, with its write bandwidth and W stall cycles reported in the README),
        unit ``hz_sched`` direction tests, ``dir_cap_turn`` and ``dir_cap_share``. The starvation
        bound that the writer falls back on is proved by ``sched:wait`` and ``sched:wait3``
-       (doc/formal.rst, section 4.2).
+       (doc/formal.rst, section 4.2) on harnesses with one write entry. Behind a write head that
+       follows another write to its bank group the bound is not shown to hold (``sched:head``,
+       known issue).
    * - R4
      - medium
      - With weights 3 and 1 and a third domain holding one blocked write, credits never reload and
@@ -301,8 +303,11 @@ the same columns as section 1.
        follow the one formula.
      - ``sched:wait`` (abc pdr, one read and one write, bound 34), ``sched:wait3`` (abc bmc3,
        depth 58, two reads and one write, bound 50), ``a_starve_bound`` in every top-level test.
-       ``sched:wait3_cover`` does not reach a wait of 49 cycles, so the bound is not shown to be
-       tight (known issue).
+       ``sched:wait3_cover`` finds no entry that waits 49 cycles without its grant within depth
+       58, and the longest wait there is 41 cycles (``sched:wait3_max``, ``sched:wait3_long``), so
+       the bound is not shown to be tight (known issue). ``sched:head`` finds a write head of the
+       default harness that takes more than the term of one entry, so the bound is not shown to
+       hold behind such heads (known issue).
    * - L3
      - medium
      - A throttled entry's dependant is itself throttled while a later request of a third domain

@@ -59,7 +59,8 @@ done. ``hz_sched`` runs with a direction hold time (``MODE_HOLD``) of 4 cycles i
 that the traces of S4 stay short.
 
 The harness parameters below set its size. The starvation tasks of section 4.2 use the values of
-the last two columns, and ``sched:wait3_cover`` sets ``WAIT_REACH``.
+the last two columns, ``sched:wait3_cover`` sets ``WAIT_REACH``, and ``sched:head`` sets
+``HEAD_CHECK`` on the default harness.
 
 ==============  ========================================  =======  ==============  ===============
 Parameter       Meaning                                   Default  ``sched:wait``  ``sched:wait3``
@@ -72,8 +73,10 @@ Parameter       Meaning                                   Default  ``sched:wait`
 ``MODE_HOLD``   direction hold time, cycles               4        4               4
 ``WAIT_BOUND``  S4 bound, cooperative cycles (section     82       34              50
                 4.2)
-``WAIT_REACH``  the only cover point is a wait one cycle  0        0               0
-                short of the bound
+``WAIT_REACH``  the only check is that no wait is one     0        0               0
+                cycle short of the bound, which the task
+                expects to fail
+``HEAD_CHECK``  check S5                                  0        0               0
 ``ENV_RULES``   urgent writes and interval starts as      0        0               1
                 the queue and the refresh unit give them
 ==============  ========================================  =======  ==============  ===============
@@ -99,7 +102,7 @@ with them holds for the controller.
 ============
 
 The following table gives each property with the names of its immediate assertion (for Yosys) and
-its concurrent assertion (for Verilator). F1 to F3 are carried by ``hz_fv_alert_rfm`` and S1 to S4
+its concurrent assertion (for Verilator). F1 to F3 are carried by ``hz_fv_alert_rfm`` and S1 to S5
 by ``hz_fv_sched``.
 
 ====  ======================================================  ============================  ==========================
@@ -128,10 +131,15 @@ S4    An entry that is pending, starving and allowed by its   ``a_wait_bound_imm
       older starving entries of both queues are served
       first, so S4 covers oldest-first service across
       directions and banks.
+S5    The head of ``hz_sched`` is granted its column command  ``a_head_bound_imm``          none
+      within ENTRY cooperative cycles in a row, counted
+      from its first cycle up to and including the grant,
+      which is the term of the S4 bound for one entry.
 ====  ======================================================  ============================  ==========================
 
 The concurrent assertions of F1 to F3 sit in ``g_sva[b]``, one copy per stop bound, and those of
-S4 in ``g_sva[s]``, one copy per live entry.
+S4 in ``g_sva[s]``, one copy per live entry. S5 reads the head register of ``hz_sched_head`` by its
+hierarchical name and is checked only by SymbiYosys with ``HEAD_CHECK`` set.
 
 The bound of F1 and F2 is the budget of the specification with the scaled timing set of section 3:
 3 cycles for the synchronizer and the detection register, 4 for the block to pass the grants in
@@ -183,20 +191,24 @@ parallel (``JOBS``, every core by default), prints one PASS or FAIL line each an
 and fails on any failed, undecided, erroring or missing task. Each task is stopped after ``LIMIT``
 seconds (1200 by default) and then counts as failed. A failed task named in
 ``dv/known_issues.txt`` is printed as KNOWN and does not fail the run, as a failing test of that
-list does not fail ``make test``. The script runs each task on a copy of its
+list does not fail ``make test``. The script asks ``scripts/summary.py``, which applies that list
+for ``make test``, whether a failed task is named in it. The script runs each task on a copy of its
 ``.sby`` file with the small build define. For the cover tasks the copy also turns off the VCD
 traces, which take minutes per cover point for the whole harness. The witness files remain.
 
 CI runs ``sched:wait3``, ``alert_rfm:cover``, ``sched:wait3_cover``, ``alert_rfm:bmc_free``,
-``sched:wait``, ``sched:prove`` and ``sched:wait_reach`` with the harness simulations, longest
-first. The fixed stop bound tasks ``bmc_b0``, ``bmc_b3`` and ``bmc_b7`` are not run by default,
-because ``bmc_free`` checks every bound from 0 to 7, and ``sched:bmc`` is not, because
-``sched:prove`` proves the same properties without a bound. ``sched:wait_pdr`` is left out
+``sched:wait``, ``sched:prove``, ``sched:head`` and ``sched:wait_reach`` with the harness
+simulations, longest first. The fixed stop bound tasks ``bmc_b0``, ``bmc_b3`` and ``bmc_b7`` are
+not run by default, because ``bmc_free`` checks every bound from 0 to 7, and ``sched:bmc`` is not,
+because ``sched:prove`` proves the same properties without a bound. ``sched:wait_pdr`` is left out
 because it is not decided (section 4.2), ``sched:wait3_pdr`` because it was not decided on the
 scheduler revision before this one and was not run on this one, and ``sched:cover`` because it
-runs past the task limit. All of them run when named in ``PROOFS``.
-``sched:wait_reach`` sets ``expect fail``, so it passes only when the engine returns a
-counterexample, and sby then returns 0, which the script reports as a pass.
+runs past the task limit. The tasks that measure the longest waits of the small harnesses
+(``sched:wait_max``, ``sched:wait_long``, ``sched:wait3_max`` and ``sched:wait3_long``, section
+4.2) are left out too, because they measure the harness rather than check the specification. All
+of them run when named in ``PROOFS``. ``sched:wait_reach``, ``sched:wait_long``,
+``sched:wait3_long`` and ``sched:wait3_cover`` set ``expect fail``, so they pass only when the
+engine returns a counterexample, and sby then returns 0, which the script reports as a pass.
 
 The following table gives the results and wall-clock times at the small build on this revision.
 The tasks were run by ``formal/run.sh`` in groups of one to three beside the builds and layout runs
@@ -208,14 +220,20 @@ Task                        Properties               Engine            Depth    
 ==========================  =======================  ================  =========  ========  ========
 ``sched:wait3``             S4, 2 R 1 W, bound 50    abc scorr, bmc3   58         pass      525
 ``alert_rfm:cover``         reachability             smtbmc yices      40         pass      290
-``sched:wait3_cover``       a wait of 49 cycles      smtbmc yices      58         not       2380
+``sched:wait3_cover``       a wait of 49 cycles      abc scorr, bmc3   58         not       370
                                                                                   reached
 ``alert_rfm:bmc_free``      F1, F2, F3, B free       abc scorr, bmc3   40         pass      361
 ``sched:wait``              S4, 1 R 1 W, bound 34    abc scorr, pdr    unbounded  pass      230
 ``sched:prove``             S1, S2, S3               abc scorr, pdr    unbounded  pass      324
+``sched:head``              S5, default harness      abc scorr, bmc3   step 24    fail      53
 ``sched:wait_reach``        S4, 1 R 1 W, bound 20    abc scorr, pdr    step 32    fail as   52
                                                                                   expected
 ==========================  =======================  ================  =========  ========  ========
+
+The rows of ``sched:wait3_cover`` and ``sched:head`` are from runs of the harness with S5 and the
+assertion form of the cover, one to three tasks at a time beside the layout runs of other work at a
+load average of about 17 to 20. On that harness ``sched:wait`` (116 s) and ``sched:wait3``
+(335 s) were rerun and passed. The other rows are from the earlier runs described below.
 
 The scheduler rows were run before the stage 2 picks and grant registers of ``hz_sched`` were moved
 into ``hz_sched_grant``. On the revision with that move ``sched:prove`` (122 s), ``sched:wait``
@@ -358,7 +376,7 @@ Task                   Entries   Bound  Engine            Depth      Result     
 =====================  ========  =====  ================  =========  ==================  ========
 ``sched:wait``         1 R, 1 W  34     abc scorr, pdr    unbounded  pass                230
 ``sched:wait3``        2 R, 1 W  50     abc scorr, bmc3   58         pass                525
-``sched:wait3_cover``  2 R, 1 W  49     smtbmc yices      58         not reached         2380
+``sched:wait3_cover``  2 R, 1 W  49     abc scorr, bmc3   58         not reached         370
 ``sched:wait_pdr``     3 R, 2 W  82     abc scorr, pdr    unbounded  not decided         2430
 =====================  ========  =====  ================  =========  ==================  ========
 
@@ -371,13 +389,53 @@ went to the last frame. The check covers the waits
 that start within the first 8 cycles after reset. A wait that starts after a longer history, for
 example behind entries and a direction left from an earlier stretch, is not checked.
 
-``sched:wait3_cover`` looks for a wait of 49 cycles, one short of the bound, within the same 58
-cycles (``WAIT_REACH`` set, ``WAIT_CHECK`` clear). It did not reach it. The run was stopped after
-2380 s while yices was still on step 56, so the task fails. A BMC of a copy of ``sched:wait3`` at
-the bound of 36 failed at step 43, so waits longer than 36 cycles are reached, but no wait between
-37 and 49 cycles was looked for. The service bound of 50 cycles is therefore not shown to be
-reached. The cover task stays in ``make formal`` as a failing check and is listed in
-``dv/known_issues.txt``, so it is reported as KNOWN and does not fail the run.
+``sched:wait3_cover`` looks for an entry that has waited 49 cooperative cycles without its grant,
+one short of the bound of 50, within the same 58 cycles (``WAIT_REACH`` set, ``WAIT_CHECK``
+clear). The harness asserts that no entry does, and the task expects the assertion to fail, so
+that its counterexample is the trace of the cover. ``abc bmc3`` found none within the depth, so
+the bound of 50 cycles is not reached there and the task fails. The cover task stays in ``make
+formal`` as a failing check and is listed in ``dv/known_issues.txt``, so it is reported as KNOWN
+and does not fail the run. An earlier form of the task, a cover with smtbmc and yices, was stopped
+after 2380 s on step 56 without a result.
+
+The following table gives the tasks that measure the longest wait of the two small harnesses. A
+task passes when no wait is longer than its ``WAIT_BOUND``, and a task with ``expect fail`` passes
+when one is. They were run by ``formal/run.sh`` on this revision beside the tasks above, and
+``sched:wait3_max`` with ``LIMIT`` raised to 2400 s.
+
+====================  ========  ==============  ================  =========  ==================  ========
+Task                  Entries   ``WAIT_BOUND``  Engine            Depth      Result              Time (s)
+====================  ========  ==============  ================  =========  ==================  ========
+``sched:wait_max``    1 R, 1 W  24              abc scorr, pdr    unbounded  pass                129
+``sched:wait_long``   1 R, 1 W  23              abc scorr, pdr    step 54    fail as expected    59
+``sched:wait3_max``   2 R, 1 W  41              abc scorr, bmc3   58         pass                748
+``sched:wait3_long``  2 R, 1 W  40              abc scorr, bmc3   step 50    fail as expected    413
+====================  ========  ==============  ================  =========  ==================  ========
+
+The longest wait of one read and one write is therefore 24 cycles against the bound of 34, and the
+longest wait of two reads and one write that ends within 58 cycles of reset is 41 cycles against
+the bound of 50. ``sched:wait3_max`` covers the waits that start within the first 16 cycles after
+reset. Each cycle that the ROW term of the bound adds to the pipeline of a head is caused
+by another entry: an open row in the head's bank that no auto-precharge closes, an ACT or a column
+command to that bank granted just before the head was known, and an ACT and a column command of
+other entries that mask the head's own. With two or three live entries, which also include the
+waiting one, a head rarely finds all of them. In the trace of ``sched:wait3_long`` the first head,
+a write, is known two cycles after the wait starts and takes 13 cycles to its column grant, because
+the ACT of a read that the first step also named opens its bank to another row in the cycle after
+it became the head. The second head, that read, takes 11 cycles for its PRE, ACT and column
+command, and the waiting read takes 12, because the ACT of a new read to the other bank of its
+bank group masks its own ACT. With the grant cycle and the cycle between heads these are 41
+cycles.
+
+S5 checks the term of one entry, ENTRY, for every head of the default harness. ``sched:head`` fails
+at step 24 (53 s, ``abc bmc3``): a write head is granted its column command in its 17th
+cooperative cycle, one past ENTRY. The ACT of another entry opened the head's bank to another row
+in the cycle after the first cooperative one, and a write of a new entry to the other bank of the
+head's bank group was granted one cycle before the head's own could be. Stage 1 then holds every
+write to that bank group for three cycles (scheduler specification, section 4), where ROW counts
+one lost cycle. ENTRY is therefore not an upper bound for a write head, and S4 on a harness with
+two writes does not follow from the argument of the specification. The task stays in ``make
+formal`` as a failing check and is listed in ``dv/known_issues.txt``.
 
 Before the scheduler change of this revision, S4 failed on the same harness at the earlier service
 bound of 33 cycles with waits of 40 cycles. A PRE that stage 1 had picked before any entry was the
@@ -424,6 +482,6 @@ The following are outside these proofs:
   from the cycle an entry is starving.
 * Queue traffic with more than five live entries.
 * S4 on two reads and one write beyond 58 cycles after reset, S4 on the default harness (section
-  4.2), and in any case S4 with readiness, blocks or throttles that are withheld or toggled inside
-  the wait, and the direction hold time of 16 cycles.
+  4.2), S5 for a write head, which fails, and in any case S4 with readiness, blocks or throttles
+  that are withheld or toggled inside the wait, and the direction hold time of 16 cycles.
 * Per-ID order and loss or duplication in the read response path of ``hz_axi_front``.

@@ -454,10 +454,21 @@ starving. At the reset values the service term is 4320 cycles, so the bound is 6
 default threshold of 1024, and ``a_starve_bound`` in ``hz_sched`` checks it per domain in
 simulation.
 
-The terms are upper bounds. The DRAM rules of ROW and TURN are added to the pipeline cycles,
-although stage 1 waits for the previous command and for the rule at the same time. A new head
-that finds its row closed by a command on the bus in its first cycle (section 7.1) needs an ACT
-and its column command, which ROW covers.
+The terms are meant as upper bounds. The DRAM rules of ROW and TURN are added to the pipeline
+cycles, although stage 1 waits for the previous command and for the rule at the same time. A new
+head that finds its row closed by a command on the bus in its first cycle (section 7.1) needs an
+ACT and its column command, which ROW covers.
+
+ROW counts one cycle lost to the previous column grant, but a head can lose more there. Another
+starving entry keeps class 0 of the column pick and wins it when it is older, and after a write
+stage 1 holds every write to the same bank group for three cycles (section 4). A write head
+therefore loses up to four cycles to each write of another entry to its bank group that is granted
+in the cycle in which its own could be, and the formal harness finds a head that takes more than
+ENTRY (Formal verification, section 4.2). At the full size the head's write also waits for
+tCCD_L_WR (7 cycles) after such a write, and its ACT can wait for tRRD_L or tFAW after the ACTs of
+other entries, where ROW counts one cycle. Whether the DRAM rules that ROW adds to the pipeline
+cycles make up for these losses has not been analysed, so the bound is not shown to hold for a
+wait behind such heads.
 
 A throttled entry is outside the bound until its next interval, so its wait restarts when the
 throttle is released. The time in which its rank or bank is blocked for maintenance or an ABO
@@ -504,6 +515,14 @@ not enter the bound.
    * - 3 reads, 2 writes
      - 5
      - 82
+
+The bound is reached only when enough entries are live. Every cycle that ROW adds to the pipeline
+of a head is caused by another entry: a row of another entry left open in the head's bank, an ACT
+or column command to that bank granted just before the head is known, and an ACT and a column
+command of other entries that mask the head's own. At the two small harness sizes the waiting
+entry and the heads take most of the live entries, so the longest waits stay well below
+``WAIT_BOUND`` (Formal verification, section 4.2). ENTRY cannot be made smaller to close the gap,
+because a single head of the default harness already takes more than ENTRY.
 
 7.3 Periodic mode
 -----------------

@@ -7,7 +7,8 @@ module hz_fv_sched
 #(
     parameter int WAIT_BOUND = 0,     // S4 bound in cooperative cycles, 0 takes the service bound
     parameter bit WAIT_CHECK = 1'b1,
-    parameter bit WAIT_REACH = 1'b0,  // the only cover is a wait one cycle short of the bound
+    parameter bit WAIT_REACH = 1'b0,  // the only check is for a wait one cycle short of the bound
+    parameter bit HEAD_CHECK = 1'b0,  // every head is granted within ENTRY cooperative cycles
     parameter int MODE_HOLD  = 4,
     parameter int RQ_SLOTS   = 3,     // live read entries, 1 to 3
     parameter int WQ_SLOTS   = 2,     // live write entries, 1 or 2
@@ -508,6 +509,38 @@ module hz_fv_sched
     end
   end
 
+  // Cooperative cycles in which one head of hz_sched is held, from its first
+  // cycle or the first cooperative one up to the previous cycle
+  logic                head_valid;
+  logic                head_same;
+  logic [RQ_DEPTH-1:0] head_rq_r;
+  logic [WQ_DEPTH-1:0] head_wq_r;
+  logic [  WAIT_W-1:0] head_wait_r;
+
+  assign head_valid = u_sched.u_head.valid_r;
+  assign head_same  = (u_sched.u_head.rq_head_r == head_rq_r) &&
+                      (u_sched.u_head.wq_head_r == head_wq_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_rq_r <= '0;
+      head_wq_r <= '0;
+    end else begin
+      head_rq_r <= u_sched.u_head.rq_head_r;
+      head_wq_r <= u_sched.u_head.wq_head_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !coop || !head_valid) begin
+      head_wait_r <= '0;
+    end else if (!head_same) begin
+      head_wait_r <= WAIT_W'(1);
+    end else if (head_wait_r != '1) begin
+      head_wait_r <= head_wait_r + 1'b1;
+    end
+  end
+
   assign col_row_same_bank = col_grant.valid && row_grant.valid && (pick_bank(
       bank_sel_r[col_slot]
   ) == pick_bank(
@@ -540,6 +573,12 @@ module hz_fv_sched
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && HEAD_CHECK && coop && head_valid && head_same) begin
+      a_head_bound_imm : assert (int'(head_wait_r) < ENTRY_CYCLES);
+    end
+  end
+
   // Reachability
   logic [SLOTS-1:0] wait_near_limit;
 
@@ -549,10 +588,12 @@ module hz_fv_sched
     end
   end
 
+  // A task with WAIT_REACH expects this assertion to fail. Its counterexample
+  // is the trace of the cover, which abc bmc3 finds far sooner than smtbmc.
   if (WAIT_REACH) begin : g_reach
     always_ff @(posedge i_clk) begin
       if (i_rst_n) begin
-        c_wait_near_limit : cover (wait_near_limit != '0);
+        a_wait_near_limit_imm : assert (wait_near_limit == '0);
       end
     end
   end else begin : g_cover

@@ -24,9 +24,11 @@ SIZES=${SIZES:-"-D HZ_REDUCED"}
 # needs several GB beside the test builds. sched:wait_pdr and sched:wait3_pdr
 # (the starvation bound without a depth on five and three entries) are left
 # out because no run has decided them, and sched:cover because it runs past
-# the task limit. All of them run on request with PROOFS, and doc/formal.rst
-# records their state.
-PROOFS=${PROOFS:-"sched:wait3 alert_rfm:cover sched:wait3_cover alert_rfm:bmc_free sched:wait sched:prove sched:wait_reach"}
+# the task limit. The tasks that measure the longest waits (sched:wait_max,
+# sched:wait_long, sched:wait3_max, sched:wait3_long) are left out as well,
+# because they measure the harness rather than check the specification. All
+# of them run on request with PROOFS, and doc/formal.rst records their state.
+PROOFS=${PROOFS:-"sched:wait3 alert_rfm:cover sched:wait3_cover alert_rfm:bmc_free sched:wait sched:prove sched:head sched:wait_reach"}
 
 # Harness simulations with the concurrent assertions, as "harness:runs"
 SIMS=${SIMS:-"alert_rfm:40 sched:40"}
