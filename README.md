@@ -6,21 +6,37 @@ interface for two ranks of 32 banks, and moves data over a DFI-style 1:8 interfa
 ASAP7. It supports Per-Row Activation Counting with Alert Back-Off handling, a periodic RFM mode on
 a fixed grid, and per-domain accounting, bandwidth shares and activation budgets.
 
+The following diagram gives the units of the top level `hz_ddr5_mc` and their main connections.
+
 ```
- AXI4 ──► hz_axi_front ──► hz_req_queue ──► hz_sched ──► hz_dfi_if ──► command slots 0/1
-   ▲        │  ▲ WDB          │ RQ 64/WQ 32    ▲ ▲  stage1/stage2 │ issued cmd bus ──┐
-   │        │  │              ▼                │ │               ├─► DFI wrdata     │
-   └── R/B ◄┘  └── RDB ◄──────────── DFI rddata ◄┘ │               └◄─ DFI rddata     │
-                                 hz_bank_timing ◄──┼──────────────── issued cmd bus ◄┘
- i_alert_n ─► hz_sync ─► hz_prac ──► hz_refresh (maintenance sequencers) ──► row slot
- APB4 ──► hz_csr ──► configuration, shadow/apply, per-domain counters
+            ┌──────────────┐    ┌──────────────┐    ┌──────────┐    ┌───────────┐
+ AXI4 ◄────►│ hz_axi_front │◄──►│ hz_req_queue │───►│ hz_sched │───►│ hz_dfi_if │───► command slots 0, 1
+            │   WDB, RDB   │    │ RQ 64, WQ 32 │    │ 2 stages │    │           │◄──► DFI-style data
+            └──────▲───────┘    └──────┬───────┘    └──────────┘    └─▲───▲───┬─┘
+                   │                   └──────── entry fields ────────┘   │   │
+                   └────────────── write data and read data ──────────────┘   │
+                                                                              │
+ issued command bus ◄─────────────────────────────────────────────────────────┘
+   ──► hz_req_queue, hz_bank_timing, hz_sched, hz_refresh, hz_prac, hz_csr
+
+ hz_bank_timing ──► bank and rank readiness ──► hz_sched, hz_refresh
+ i_alert_n ──► hz_prac (hz_sync) ──► ACT stop ──► hz_sched
+                                 ──► RFM requests and periodic slots ──► hz_refresh
+                                 ──► budget, quota and phase state ──► hz_req_queue, hz_axi_front
+                                 ──► accounting events ──► hz_csr
+ hz_refresh ──► maintenance commands ──► hz_dfi_if (slot 1)
+            ──► blocks and slot reservation ──► hz_sched
+            ──► interval start ──► hz_req_queue, hz_sched, hz_prac, hz_csr
+ hz_req_queue ──► pending requests per rank ──► hz_refresh
+ APB4 ◄──► hz_csr ──► timing, control and domain configuration ──► every unit
 ```
 
 ## Features
 
 - AXI4 slave with INCR, WRAP and FIXED bursts up to 256 beats, narrow transfers, DECERR and SLVERR
   decode, four AR slots per domain, eight AW slots, whole-burst write reservation and domain-full
-  status outputs with a stated admission rule.
+  status outputs with a stated admission rule. Write bursts longer than the write cap stream
+  through the write queue, and in periodic mode they start only in their domain's phase.
 - 64-entry read queue and 32-entry write queue with per-domain caps, same-block hazard links with
   generation tags, triangular age matrices, per-entry row-hit state, and budget, quota and phase
   throttle bits. A throttled entry with a dependant of another domain activates on that domain's
@@ -28,16 +44,21 @@ a fixed grid, and per-domain accounting, bandwidth shares and activation budgets
 - 64 bank machines with every DDR5 rule of the specification as phase-aware nCK counters,
   cross-rank rules included.
 - Two-stage scheduler: row-hit first, oldest first, auto-precharge, read and write drain
-  watermarks, weighted per-domain shares, and a starvation threshold per domain. Starving entries
-  of both queues are served one head at a time, each head kept until its column command is
-  granted, with the next head found ahead and its row protected in stage 2.
+  watermarks, a read idle time, write-cap turns repaid by a debt scaled by the domains' weights,
+  weighted per-domain shares, and a starvation threshold per domain. Starving entries of both
+  queues are served one head at a time, each head kept until its column command is granted, with
+  the next head found ahead and its row protected in stage 2.
+- Decoded two-slot DDR5 command interface, with column commands on slot 0 and row and maintenance
+  commands on slot 1, each naming the domain it is charged to. DFI-style 1:8 data interface with
+  programmable write data and read enable latencies. Read data with no read outstanding is
+  dropped and flagged.
 - ALERT back-off in demand mode with a programmable stop bound and 1, 2 or 4 RFMab per rank,
   ALERT events charged to the domains of the last eight ACTs, stalls and RFMs charged through
   per-bank heavy-hitter tables, and per-(domain, bank) activation budgets exact across interval
   boundaries.
 - Periodic RFM mode on a fixed grid with per-domain quotas of ACTs per bank and RFM period,
-  rotation phases, a total cap per bank as the DRAM safety bound, a staged quiet window, and
-  mode changes at the safe point with ALERT pending.
+  rotation phases, a total cap per bank as the DRAM safety bound with a flag for quotas of one
+  phase above it, a staged quiet window, and mode changes at the safe point with ALERT pending.
 - REFab and REFsb refresh with postponement and pull-in, opened rows served before a refresh
   precharges, post-reset quiet time and PREA.
 - APB4 register file with shadow registers applied at the refresh-interval boundary, sticky
@@ -50,7 +71,7 @@ a fixed grid, and per-domain accounting, bandwidth shares and activation budgets
 |---|---|
 | `rtl/` | SystemVerilog RTL, file list `rtl/hz_ddr5_mc.f`, lint waivers `rtl/hz_lint.vlt` |
 | `dv/` | unit testbenches, top-level testbench, DDR5 subchannel model, mutants, known issues |
-| `doc/` | interface specification, scheduler, maintenance, models, formal, synthesis, review record |
+| `doc/` | interface specification, scheduler, maintenance, DRAM model, protocol models, formal, coverage, synthesis, review record |
 | `formal/` | SymbiYosys harnesses and proofs |
 | `model/` | Murphi models of the messages and the scheduler pipeline |
 | `syn/` | OpenROAD flow configuration, constraints and macro simulation models for ASAP7 |
@@ -58,7 +79,8 @@ a fixed grid, and per-domain accounting, bandwidth shares and activation budgets
 
 ## Running
 
-The checks use Verilator, slang, Yosys, SymbiYosys, Rumur and the OpenROAD flow scripts.
+The checks use Verilator, slang, Yosys, SymbiYosys, Rumur, Icarus Verilog and the OpenROAD flow
+scripts.
 
 | Target | What it runs |
 |---|---|
@@ -83,34 +105,39 @@ background and then calls `make lint`, `make elab`, `make test`, `make coverage`
 
 ## Measured results
 
-The figures below were measured by the top-level tests of `make test` named in the table, in the
-run of `.ci/run` described under the table, and by the runs named in the last rows, against the
-targets of the requirements.
+Each row of the following table gives one measured figure, the target of the requirements, the
+make target that measured it and the revision it was measured on. The figures of `make test` are
+those of the run of `.ci/run` on a clean clone of revision 2d1f23f, which holds the RTL and tests
+of this revision. Synthesis and layout figures of earlier revisions say which RTL they hold.
 
-| Measure | Target | Measured | Test or target |
-|---|---|---|---|
-| Data-bus utilization, random 64-byte reads from four domains | at least 0.70 | 0.870 and 0.867 | `util_random4` seeds 1, 2 |
-| Row hits across bank groups | one column command and one R beat per cycle | 1.00 | `throughput` |
-| Other domains' bandwidth under a single-row hammer by single reads, threshold 64, 350 ns RFM, budget 16, equal weights | at least 0.85 of their bandwidth with the attacker idle | 0.896 | `hammer_budget` seed 1 |
-| The same with a throttled burst attacker (multi-beat reads and writes) of weight 1 against 8 for each victim | at least 0.85 of their bandwidth with the attacker idle | 0.856 | `hammer_budget` seed 2 |
-| The same with the burst attacker at equal weights (reported only) | none | 0.778 | `hammer_budget` seed 3 |
-| The same without a budget (reported only) | none | 0.857 single reads, 0.788 bursts | `hammer_nobudget` seeds 1, 2 |
-| The attacker's requests spread over rows and banks instead (reported only) | none | 0.912 single reads, 0.919 bursts at weight 1 against 8, 0.831 bursts at equal weights | `hammer_spread` seeds 1 to 3 |
-| Share of two backlogged domains with weights 3:1 and a blocked write | 2.7 to 3.3 | 2.911 | `shares_3to1` |
-| Worst wait of a row-miss reader with threshold 256 beside row-hit streams | within its bound of 5541 unblocked cycles (doc/scheduler.rst, section 7.2) | 311 to 318 cycles | `starve_rowhit` seeds 1 to 6 |
-| Write bandwidth of a domain streaming writes at its write cap beside three random readers (reported only) | none | 0.027 to 0.029 of the bus, W stalled 73 to 78 cycles after its AW was taken | `write_stream` seeds 1 to 6 |
-| Worst write wait of that domain | below its threshold of 1024, at most 512 in the test | 287 to 369 cycles | `write_stream` seeds 1 to 6 |
-| First RFM after ALERT in demand mode, stop bound 34, per rank | at most 63 cycles | 62 | `maint_sb_bound` |
-| Periodic RFM cycles with and without an attacker, with quotas, and with an ALERT in periodic mode | identical | identical | `prd_determinism` seeds 1, 2, `prd_quiet_act` |
-| A spy's ACT cycles while a victim activates the spy's bank 0, 1, 2 and 5 times per period | identical | identical | `prd_noninterference` |
-| Activations per (domain, bank) per interval, ACTs around the boundary included | never above the budget | exact | `budget_word`, `budget_boundary` |
-| Full-size synthesis of revision 2d1f23f (final RTL), slow corner, before placement | 2857 ps | met: worst path +283.6 ps (`hz_req_queue`), every unit non-negative, 667,926 cells, 49,740 flip-flops, 23 macros | `make synth` |
-| Small build (`HZ_REDUCED`) synthesis of revision 9d287d2, slow corner, before placement | 2857 ps | worst unit slack +921.3 ps (`hz_axi_front`), 152,464 cells | `make pnr` (synthesis step), timed with `syn/timing.tcl` |
-| Small build layout of `hz_dfi_if` and `hz_bank_timing` (final RTL) and `hz_refresh` (RTL before its last change): nets routed, router DRC, setup and hold at WC and BC | all routed, none, no negative slack | all routed, 0, WC setup +294.5 ps or more and hold +15.3 ps or more, BC setup +1,325.0 ps or more and hold +0.3 ps or more (doc/synthesis.rst, section 4.3) | layout steps of `make pnr` with `PNR_UNITS` set to the unit |
-| Small build layout of `hz_axi_front`, `hz_req_queue`, `hz_sched`, `hz_prac` and `hz_csr` | as above | not met: `hz_axi_front` stopped at the hold buffer limit of clock tree synthesis (-170.3 ps), the other four not run | layout steps of `make pnr` |
-| Small build netlist of revision 9d287d2 leaving reset from X, control outputs known, and `single_rw` on it | every cycle, pass | known in all 64 cycles checked, pass | `make pnr` (`syn/gate_sim.sh`) |
+| Figure | Value | Target | Make target | Revision |
+|---|---|---|---|---|
+| Data-bus utilization, random 64-byte reads from four domains | 0.870 and 0.867 | at least 0.70 | `make test`, `util_random4` seeds 1, 2 | 2d1f23f |
+| Row hits across bank groups | 1.00 column command and 1.00 R beat per cycle | one column command and one R beat per cycle | `make test`, `throughput` | 2d1f23f |
+| Other domains' bandwidth under a single-row hammer by single reads, threshold 64, 350 ns RFM, budget 16, equal weights | 0.896 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 1 | 2d1f23f |
+| The same with a throttled burst attacker (multi-beat reads and writes) of weight 1 against 8 for each victim | 0.856 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 2 | 2d1f23f |
+| The same with the burst attacker at equal weights (reported only) | 0.778 | none | `make test`, `hammer_budget` seed 3 | 2d1f23f |
+| The same without a budget (reported only) | 0.857 single reads, 0.788 bursts | none | `make test`, `hammer_nobudget` seeds 1, 2 | 2d1f23f |
+| The attacker's requests spread over rows and banks instead (reported only) | 0.912 single reads, 0.919 bursts at weight 1 against 8, 0.831 bursts at equal weights | none | `make test`, `hammer_spread` seeds 1 to 3 | 2d1f23f |
+| Share of two backlogged domains with weights 3:1 and a blocked write | 2.911 | 2.7 to 3.3 | `make test`, `shares_3to1` seeds 1, 2 | 2d1f23f |
+| Worst wait of a row-miss reader with threshold 256 beside row-hit streams | 311 to 318 cycles | within its bound of 5541 unblocked cycles (Scheduler, section 7.2) | `make test`, `starve_rowhit` seeds 1 to 6 | 2d1f23f |
+| Write bandwidth of a domain streaming writes at its write cap beside three random readers (reported only) | 0.027 to 0.029 of the bus, W stalled 73 to 78 cycles after its AW was taken | none | `make test`, `write_stream` seeds 1 to 6 | 2d1f23f |
+| Worst write wait of that domain | 287 to 369 cycles | below its threshold of 1024, at most 512 in the test | `make test`, `write_stream` seeds 1 to 6 | 2d1f23f |
+| First RFM after ALERT in demand mode, stop bound 34, per rank | 62 cycles | at most 63 cycles | `make test`, `maint_sb_bound` seeds 1, 2 | 2d1f23f |
+| Periodic RFM cycles with and without an attacker, with quotas, and with an ALERT in periodic mode | identical | identical | `make test`, `prd_determinism` seeds 1, 2, `prd_quiet_act`, `quota_determinism` | 2d1f23f |
+| A spy's ACT cycles while a victim activates the spy's bank 0, 1, 2 and 5 times per period | identical | identical | `make test`, `prd_noninterference` | 2d1f23f |
+| Activations per (domain, bank) per interval, ACTs around the boundary included | exact | never above the budget | `make test`, `budget_word` seeds 1, 2, `budget_boundary` | 2d1f23f |
+| Full-size synthesis, worst slack at the slow corner before placement | +283.6 ps (`hz_req_queue`), every unit non-negative | non-negative at 2857 ps | `make synth` | 2d1f23f |
+| Full-size synthesis, size | 667,926 cells, 49,740 flip-flops, 23 register-file macros | none | `make synth` | 2d1f23f |
+| Small build (`HZ_REDUCED`) synthesis, worst unit slack at the slow corner before placement | +921.3 ps (`hz_axi_front`), 152,464 cells | non-negative at 2857 ps | synthesis step of `make pnr`, timed with `syn/timing.tcl` | 9d287d2, before the last two RTL changes |
+| Small build netlist leaving reset from X, control outputs known, and `single_rw` on it | known in all 64 cycles checked, pass | every cycle, pass | netlist step of `make pnr` (`syn/gate_sim.sh`) | 9d287d2, before the last two RTL changes |
+| Small build layout of `hz_refresh`: nets routed, router DRC, setup and hold at WC and BC | 4,758 of 4,758, 0, WC setup +294.5 ps and hold +15.3 ps, BC setup +1,325.0 ps and hold +3.8 ps | all routed, none, no negative slack | layout step of `make pnr` with `PNR_UNITS=hz_refresh` | f345e27, before the refresh drop at a switch to periodic mode |
+| Small build layout of `hz_dfi_if`, the same checks | 10,530 of 10,530, 0, WC setup +1,155.0 ps and hold +19.0 ps, BC setup +1,362.3 ps and hold +0.3 ps | all routed, none, no negative slack | layout step of `make pnr` with `PNR_UNITS=hz_dfi_if` | 87e1c12, unit RTL unchanged up to 2d1f23f |
+| Small build layout of `hz_bank_timing`, the same checks, timed again with the final constraints | 17,792 of 17,792, 0, WC setup +830.3 ps and hold +65.6 ps, BC setup +1,583.0 ps and hold +6.1 ps | all routed, none, no negative slack | layout step of `make pnr` with `PNR_UNITS=hz_bank_timing`, then `syn/signoff.tcl` | 586b792, unit RTL unchanged up to 2d1f23f |
+| Small build layout of `hz_axi_front` | not met, stopped at the hold buffer limit of clock tree synthesis (-170.3 ps) | as above | layout step of `make pnr` with `PNR_UNITS=hz_axi_front` | 87e1c12 |
+| Small build layout of `hz_req_queue`, `hz_sched`, `hz_prac` and `hz_csr` | not run | as above | layout step of `make pnr` | none |
 
-`.ci/run` on a clean clone of revision 2d1f23f, which holds the RTL and tests of this revision,
+The layout figures are those of Synthesis and timing, section 4.3. `.ci/run` on revision 2d1f23f
 took 20.0 minutes of wall time on an 8-core machine, with a full-size synthesis running beside it
 for the whole run. The CI aim is 30 minutes. The following table gives each stage as `.ci/run`
 printed it.
@@ -120,7 +147,7 @@ printed it.
 | `make lint` | 30 s | pass |
 | `make elab` | 20 s | pass |
 | `make test` | 8.9 min | 533 passed, 0 failed, 1 known failure (the closing count of `scripts/summary.py`) |
-| `make coverage` | 8 s | 98.0 percent of lines and 98.9 percent of branches of `rtl/`, all 42 cover points hit (doc/coverage.rst) |
+| `make coverage` | 8 s | 98.0 percent of lines and 98.9 percent of branches of `rtl/`, all 42 cover points hit (Coverage, section 4) |
 | `make mutants` | 8.2 min | 29 of the 30 planted faults killed, M27 survived and waived as equivalent (`dv/mutants/waivers.txt`) |
 | `make formal` (in the background from the start) | 20.0 min | 8 tasks and simulations passed, `sched:wait3_cover` failed at its time limit and is a known issue |
 
@@ -138,8 +165,8 @@ are those. The other items are weaknesses or faults that no check of the suite f
   cycles on two reads and one write) within depth 58, so that bound is not shown to be tight.
   S4 is proved without a depth on one read and one write (bound 34) and checked by BMC to depth 58
   on two reads and one write (bound 50), which reaches every wait up to the bound that starts
-  within the first 8 cycles after reset (doc/formal.rst, section 4.2). S4 on the default harness
-  of three reads and two writes (bound 82) was run once with `abc pdr` and not decided after
+  within the first 8 cycles after reset (Formal verification, section 4.2). S4 on the default
+  harness of three reads and two writes (bound 82) was run once with `abc pdr` and not decided after
   40 minutes.
 - A starving head is kept until its column command is granted, so an older entry that starts
   starving while a head is held waits for that head. Service among starving entries is in the
@@ -147,9 +174,9 @@ are those. The other items are weaknesses or faults that no check of the suite f
 - A long write burst (longer than its domain's write cap) that waits for its domain's rotation
   phase in periodic mode holds the AW channel for every domain, up to 2,525 cycles in
   `prd_long_burst`, because AXI write data must follow address order. Only an upstream regulator
-  that sends long bursts in phase, or splits them to the write cap, avoids this (doc/interface.rst,
-  section 3.4). A stream whose rows close between its beats can also reach its quota and stall in
-  mid-burst until its next period in phase.
+  that sends long bursts in phase, or splits them to the write cap, avoids this (Hazelton-DMC
+  interface specification, section 3.4). A stream whose rows close between its beats can also
+  reach its quota and stall in mid-burst until its next period in phase.
 - A write-cap turn that starts while the writer's rank is inside tRFC holds the write direction
   through the refresh, so the readers lose up to about 100 bus cycles each time. The turn adds no
   debt once it has served nothing for 32 cycles. About half of the writer's ACTs in `write_stream`
@@ -157,20 +184,20 @@ are those. The other items are weaknesses or faults that no check of the suite f
 - `hammer_budget` seed 2 keeps 0.856 of the victims' bandwidth against the target of 0.85.
 - A candidate dependant that is passed over is never recalled. When the first later request of
   another domain has a free pair, a second one is dropped, and if the first one's pair is held
-  later the request waits for another candidate or a released pair (doc/interface.rst,
-  section 3.5).
+  later the request waits for another candidate or a released pair (Hazelton-DMC interface
+  specification, section 3.5).
 - Layout is shown for three of the eight units of the small build. `hz_axi_front` fails hold in
   clock tree synthesis, because the flow builds a separate clock tree for its 50 register-file
   macro clock pins, whose leaves reach the macros up to 203 ps after the registers that drive
   them, and hold repair stopped at its buffer limit at -170.3 ps after 8,965 buffers (two
-  attempts, doc/synthesis.rst, section 4.2). `hz_req_queue`, `hz_sched`, `hz_prac` and `hz_csr`
+  attempts, Synthesis and timing, section 4.2). `hz_req_queue`, `hz_sched`, `hz_prac` and `hz_csr`
   were not laid out, and `hz_refresh` was laid out on its RTL before the refresh drop at a switch
   to periodic mode. `hz_dfi_if` ends with +0.3 ps of hold at BC.
 - The small build synthesis and the netlist checks are of revision 9d287d2, before the last two
-  RTL changes (doc/synthesis.rst, section 4.4).
+  RTL changes (Synthesis and timing, section 4.4).
 - The per-rank ALERT check of the DRAM model takes the first refresh unit of a rank after the
   episode start as forced, because the command bus does not show whether the controller held a
-  forced claim (doc/dram_model.rst, section 4.3).
+  forced claim (tb_dram DDR5 subchannel model, section 4.3).
 - The top-level testbench and its reference model follow the geometry of `hz_pkg`, so the small
   build runs them, but the performance tests assume the full-size bank count and only `single_rw`
   is run on the small build.
