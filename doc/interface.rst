@@ -88,7 +88,8 @@ Port                     Dir    Width  Description
 2.3 APB4 slave
 --------------
 
-The register file is an APB4 slave on ``i_clk``. It inserts no wait states.
+The register file is an APB4 slave on ``i_clk``. It inserts no wait states, except in an access
+whose setup phase fell in reset (6.1).
 
 =======================  =====  =====  =========================================================
 Port                     Dir    Width  Description
@@ -100,7 +101,7 @@ Port                     Dir    Width  Description
 ``i_apb_pwdata``         in     32     Write data
 ``i_apb_pstrb``          in     4      Write byte strobes
 ``i_apb_pprot``          in     3      Ignored
-``o_apb_pready``         out    1      Ready, high in every access phase outside reset
+``o_apb_pready``         out    1      Ready (see 6.1)
 ``o_apb_prdata``         out    32     Read data
 ``o_apb_pslverr``        out    1      Error (see 6.1)
 =======================  =====  =====  =========================================================
@@ -110,7 +111,8 @@ Port                     Dir    Width  Description
 
 Each controller cycle carries up to two DDR5 commands. Slot 0 (``o_cmd0_*``) carries only column
 commands at phase 0. Slot 1 (``o_cmd1_*``) carries only row and maintenance commands at phase 4.
-All slot outputs are registered. The following table lists the fields of slot ``n``.
+All slot outputs are registered, and ``o_cmdn_valid`` is also gated by ``i_rst_n``. The following
+table lists the fields of slot ``n``.
 
 ===========================  =====  =====  ====================================================
 Port                         Dir    Width  Description
@@ -447,13 +449,13 @@ latency after the enable. Read data that arrives with no read outstanding is dro
 
 ``i_alert_n`` passes through a two-flop synchronizer. In demand mode an ALERT starts an ABO
 episode, in which activations stop after ``STOP_BOUND`` cycles and each rank receives ``RFM_COUNT``
-RFMab commands. The first RFM after ``i_alert_n`` falls is on the command slots within 63
-controller cycles. Each rank's first RFMab meets the same bound, except that a rank inside a
-refresh gets it as soon as that refresh ends (the exact per-rank rule is in Refresh, RFM and
-ALERT Back-Off, section 3.2). The episode ends ``SETTLE`` cycles after the last RFM's tRFM has
-expired on both ranks with ``i_alert_n`` high. In periodic mode RFMs follow a fixed grid that no
-traffic can move, and ``QUIET`` must be at least 31 cycles at the default timing (Refresh, RFM
-and ALERT Back-Off, section 6.1.1).
+RFMab commands. With a ``STOP_BOUND`` of at most 34, the first RFM after ``i_alert_n`` falls is on
+the command slots within 63 controller cycles. Each rank's first RFMab meets the same bound, except
+that a rank inside a refresh gets it as soon as that refresh ends (the exact per-rank rule is in
+Refresh, RFM and ALERT Back-Off, section 3.2). The episode ends ``SETTLE`` cycles after the last
+RFM's tRFM has expired on both ranks with ``i_alert_n`` high. In periodic mode RFMs follow a fixed
+grid that no traffic can move, and ``QUIET`` must be at least 31 cycles at the default timing
+(Refresh, RFM and ALERT Back-Off, section 6.1.1).
 
 6 Registers
 ===========
@@ -519,7 +521,8 @@ Offset   Name          Type    Reset       Fields
 =======  ============  ======  ==========  ===============================================
 
 ``ENABLE`` starts scheduling. AXI requests are accepted while it is 0 but nothing is issued to
-DRAM. ``REF_EN`` starts refresh. ``POSTPONE`` and ``PULLIN`` are limited to 4.
+DRAM. ``REF_EN`` starts refresh. A ``POSTPONE`` or ``PULLIN`` value above 4 reads back as written
+and acts as 4.
 
 6.3 Timing
 ----------
