@@ -106,7 +106,8 @@ done.
 4 Results
 =========
 
-The following table gives the runs of ``model/run.sh`` and their results.
+The following table gives the runs of ``model/run.sh`` (``make model``) on revision c400f88 and
+their results. The models have not changed since.
 
 =================  ==========================================  ==============  ========
 Run                Configuration                               States          Result
@@ -197,11 +198,11 @@ top-level test.
 8.1 Events
 ----------
 
-The model counts each event in the cycle that section 6.5 of the interface specification gives,
-and takes a clear to drop the events counted up to its access cycle. Episodes follow the timeline
-of section 3.3 of "Refresh, RFM and ALERT Back-Off" and periodic holds that of its section 6.4. An
-episode is a demand episode or a periodic hold according to the mode live at ``hz_prac`` in its
-start cycle (section 8.3). The following table gives what the model derives for each episode.
+The model counts each event in the cycle that the Hazelton-DMC interface specification, section 6.5,
+gives, and takes a clear to drop the events counted up to its access cycle. Episodes follow the
+timeline of Refresh, RFM and ALERT Back-Off, section 3.3, and periodic holds that of its section
+6.4. An episode is a demand episode or a periodic hold according to the mode live at ``hz_prac`` in
+its start cycle (section 8.3). The following table gives what the model derives for each episode.
 
 ===================  ===============================================================================
 Item                 Derivation
@@ -226,8 +227,8 @@ STALL counter, so this check and the counter compare see the same episode.
 8.2 Heavy-hitter tracker
 ------------------------
 
-The model keeps the tables and rank maxima of section 4.2 of "Refresh, RFM and ALERT Back-Off"
-from the ACTs and RFMabs on slot 1, in bus order, and records the domain they name at the end of
+The model keeps the tables and rank maxima of Refresh, RFM and ALERT Back-Off, section 4.2, from
+the ACTs and RFMabs on slot 1, in bus order, and records the domain they name at the end of
 every cycle, so that an episode placed three cycles in the past still reads the tables of its own
 cycle s - 4.
 
@@ -246,9 +247,60 @@ A mode applied at the interval boundary b is live at ``hz_prac`` from x = b + 1.
 name x to the model before the boundary. A test that only records the new mode does so a few
 cycles after the boundary, so the model then places the change at x of the nearest boundary and
 rewrites what it has already decided for the cycles from x on. The following table gives the
-outcome of an episode in force in cycle x, as in section 6.4 of "Refresh, RFM and ALERT Back-Off".
+outcome of an episode in force in cycle x, as in Refresh, RFM and ALERT Back-Off, section 6.4.
 
-=========================  ==================================================================
+=========================  =========================================================================
+Episode in force in x      Model
+=========================  =========================================================================
+Periodic hold, switch to   Demand episode from x + 1 with the hold's start, stop cycle and charged
+demand mode                domain. It owes ``rfm_count`` RFMabs per rank, its RFMabs from x + 1 on
+                           count in RFM, and it ends at its end check. No EPISODE or ALERT event is
+                           added. The first RFMab of each rank must be on the bus by a + 60, with
+                           a = x + 1, or by one cycle after the tRFC1 of a REFab of the rank on the
+                           bus by a + 2, or after the tRFM of a scheduled RFMab of the rank on the
+                           bus by x, when these end later. Stop bounds above 34 are exempt.
+Demand episode, switch to  Completes under demand rules. A follow-on starts as a periodic hold with
+periodic mode              no stop bound, and a scheduled RFMab before the end check counts in RFM
+                           and moves the end check.
+=========================  =========================================================================
+
+A hold that ends in x or earlier is not in force in x, and an episode that starts in x or later
+takes the new mode. With the mode known, the RFM and PRD_RFM counters are compared across mode
+changes as well. ``prd_switch_demand``, ``prd_switch_periodic``, ``prd_mode_traffic``,
+``quota_switch_p2d``, ``quota_switch_d2p`` and ``quota_mode_traffic`` compare every counter with the
+model, besides their own checks of STALL, EPISODE and RFM against the specification.
+
+The following table gives the top-level runs of the model in ``make test`` of revision 2d1f23f,
+run by ``.ci/run``, every seed of each list.
+
+====================  ====  ====================================================================
+Test list             Runs  Result
+====================  ====  ====================================================================
+``tests_core.list``   40    All pass
+``tests_dep.list``    4     All pass
+``tests_head.list``   1     ``head_pre_race`` fails as listed in ``dv/known_issues.txt``
+``tests_iso.list``    5     All pass
+``tests_maint.list``  26    All pass
+``tests_mix.list``    12    All pass
+``tests_perf.list``   40    All pass
+``tests_prd.list``    26    All pass
+``tests_quota.list``  6     All pass
+====================  ====  ====================================================================
+
+A copy of the model in which a hold is never turned into a demand episode was run on
+``prd_switch_demand`` seeds 1 to 8 and ``quota_switch_p2d`` seed 1, before the mixed-feature tests
+were added. Every run failed on the compare of RFM against the model (seed 1 of
+``prd_switch_demand`` on STALL and PRD_RFM as well), and ``prd_switch_periodic`` seeds 1 to 6 still
+passed.
+
+8.4 Not modelled
+----------------
+
+The tests that change the mode by their own register writes while RFMs are issued
+(``maint_apply_hammer``, ``maint_periodic_alert`` and ``mix_modes``) turn off the RFM and PRD_RFM
+comparison, and the other counters are still compared. Their counter check prints "every counter
+compared exactly" all the same.
+
 8.5 Mixed-feature tests
 -----------------------
 
@@ -264,8 +316,9 @@ are drawn per domain and changed for random domains at random interval boundarie
 runs.
 
 Every read is checked against the model, every counter is compared exactly in mid-run and at the
-end, and the DRAM model checks every timing, refresh and ALERT rule. A run that does not drain
-fails on the watchdog. The following table gives the tests.
+end (RFM and PRD_RFM apart in ``mix_modes``, section 8.4), and the DRAM model checks every timing,
+refresh and ALERT rule. A run that does not drain fails on the watchdog. The following table gives
+the tests.
 
 .. list-table::
    :header-rows: 1
@@ -301,39 +354,37 @@ fails on the watchdog. The following table gives the tests.
        a later boundary.
 
 Weights change to 0 only in ``mix_weight_zero``. The other tests draw weight 0 at setup and 1 to 8
-in later changes. In ``mix_modes`` the quota model (``dv/tb/tb_ref_quota_grid.sv``) judges every
-ACT in periodic mode, with phase 0 in period 0 of each rank as section 6.7 of the interface
-specification gives it. In the period that holds an apply it accepts an ACT that meets either the
-old or the new quota and phase, and any ACT when the apply switches to periodic mode.
+in later changes. In ``mix_modes`` the quota model (``dv/tb/tb_ref_quota_grid.sv``) judges every ACT
+in periodic mode, with phase 0 in period 0 of each rank as the Hazelton-DMC interface specification,
+section 6.7, gives it. In the period that holds an apply it accepts an ACT that meets either the old
+or the new quota and phase, and any ACT when the apply switches to periodic mode.
 
-The following table gives the results from a build without coverage on a shared 8-core machine,
-with the wall time of each run. ``mix_weight_zero`` first stopped on the assertion
-``a_credit_weight`` of ``hz_sched_elig`` in the cycle in which a weight of 0 went live (cycles
-1132, 1096 and 991), because the domain kept its credit. A weight set to 0 now drops the credit
-(scheduler specification, section 6), and every test of the table was run again on that RTL and
-passed.
+The following table gives the results in ``make test`` of revision 2d1f23f, run by ``.ci/run``
+with coverage beside the rest of the suite, with the wall time of each run. ``mix_weight_zero``
+first stopped on the assertion ``a_credit_weight`` of ``hz_sched_elig`` in the cycle in which a
+weight of 0 went live (cycles 1132, 1096 and 991), because the domain kept its credit. A weight set
+to 0 now drops the credit (Scheduler, section 6).
 
 ===================  ======  ======  ===============================================================
 Test                 Seed    Result  Run
 ===================  ======  ======  ===============================================================
-``mix_demand``       1       pass    26.0 s, 18 episodes, 398 error beats, 105 ACTs at budget
-``mix_demand``       2       pass    12.0 s, 5 episodes, 362 error beats, 25 ACTs at budget
-``mix_demand``       3       pass    27.8 s, 10 episodes, 573 error beats, 291 ACTs at budget
-``mix_alert``        1       pass    14.0 s, 12 episodes, 10 ALERTs raised
-``mix_alert``        2       pass    10.5 s, 14 episodes, 10 ALERTs raised
-``mix_alert``        3       pass    10.2 s, 12 episodes, 10 ALERTs raised
-``mix_modes``        1       pass    9.3 s, 5 mode switches, 3 periodic holds, 2 of them in force
-                                     at a switch to demand mode, 93 ACTs judged by the quota model
-``mix_modes``        2       pass    6.1 s, 6 mode switches, 4 periodic holds, 1 demand episode in
-                                     force at a switch to periodic mode, 149 ACTs judged
-``mix_modes``        3       pass    5.8 s, 4 mode switches, 4 periodic holds, 1 of them in force
-                                     at a switch to demand mode, 102 ACTs judged
-``mix_weight_zero``  1 to 3  pass    no assertion, every request completed
+``mix_demand``       1       pass    52.1 s, 15 episodes, 398 error beats, 115 ACTs at budget
+``mix_demand``       2       pass    21.4 s, 6 episodes, 362 error beats, 33 ACTs at budget
+``mix_demand``       3       pass    42.5 s, 9 episodes, 573 error beats, 292 ACTs at budget
+``mix_alert``        1       pass    18.2 s, 12 episodes, 10 ALERTs raised
+``mix_alert``        2       pass    17.1 s, 13 episodes, 10 ALERTs raised
+``mix_alert``        3       pass    15.3 s, 12 episodes, 10 ALERTs raised
+``mix_modes``        1       pass    23.3 s, 5 mode switches, 3 periodic holds, 2 of them in force
+                                     at a switch to demand mode, 81 ACTs judged by the quota model
+``mix_modes``        2       pass    17.0 s, 6 mode switches, 4 periodic holds, 1 demand episode in
+                                     force at a switch to periodic mode, 211 ACTs judged
+``mix_modes``        3       pass    15.7 s, 4 mode switches, 4 periodic holds, 1 of them in force
+                                     at a switch to demand mode, 121 ACTs judged
+``mix_weight_zero``  1 to 3  pass    5.3 s, 3.1 s and 3.8 s, no assertion, every request completed
 ===================  ======  ======  ===============================================================
 
 In each of the three holds of ``mix_modes`` that became demand episodes an RFMab was inside its
 tRFM at the switch, so the 63-cycle check was exempt, and the first RFMab followed the switch after
-27, 13 and 9 cycles. These runs were made before ``mix_modes`` named the switch to the model of
-section 8.3, with the STALL comparison left out where a hold became a demand episode. The test now
-names the switch and compares STALL.
+27, 13 and 9 cycles. The test names the switch to the model of section 8.3 and compares STALL, but
+not RFM and PRD_RFM (section 8.4).
 
