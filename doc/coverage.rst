@@ -13,6 +13,10 @@ with ``verilator_coverage``, writes an annotated copy of the sources to ``covera
 the build folder, and checks the merged file with ``scripts/coverage.py``. When no data is found,
 ``make coverage`` runs ``make test`` first. ``COVERAGE=0`` builds the tests without coverage.
 
+The unit testbench of ``hz_bank_timing`` is always built without coverage, because it compiles to
+one very large function that takes over an hour to build with it. The top-level tests give the
+coverage of ``hz_bank_timing``.
+
 A point is a Verilator line block or branch of a file in ``rtl/``, counted once over all instances
 and all testbenches, and it is hit when any instance in any run hit it. The requirement is at
 least 90 percent of the line points and at least 90 percent of the branch points, and the target
@@ -99,9 +103,9 @@ first.
 4 Results
 =========
 
-The figures below come from ``make test`` and ``make coverage`` of this revision, run by
+The figures below come from ``make test`` and ``make coverage`` of revision 2d1f23f, run by
 ``.ci/run`` on a clean clone on an 8-core machine. The run contains every unit and top-level test
-of the suite (534 runs, the unit tests of ``hz_bank_timing`` without coverage, section 2). The
+of the suite (534 runs, the unit tests of ``hz_bank_timing`` without coverage, section 1). The
 following table gives the result of ``scripts/coverage.py`` on the merged file.
 
 =================  ==========  ===========  ============  =======
