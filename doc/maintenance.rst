@@ -467,10 +467,11 @@ reached its budget with a write in the cycle before a boundary is not
 throttled in the new interval.
 
 The recommended budget is 16 activations per bank per interval. With it, a domain that hammers one
-row with single reads at threshold 64 and 350 ns RFM service leaves the other three domains 0.905
-of their unattacked bandwidth (``make test``, test ``hammer_budget``). An attacker that sends
-multi-beat read and write bursts leaves them 0.789 at the same budget, below the 0.85 target, and
-the largest budget that meets the target for such an attacker has not been found.
+row with single reads at threshold 64 and 350 ns RFM service leaves the other three domains 0.896
+of their unattacked bandwidth (``make test``, ``hammer_budget`` seed 1, revision 2d1f23f). An
+attacker that sends multi-beat read and write bursts leaves them 0.856 when each victim has weight
+8 against the attacker's 1 (seed 2), and 0.778 at equal weights (seed 3), which is below the 0.85
+target. No budget that meets the target against a burst attacker at equal weights has been found.
 
 5 Reset
 =======
@@ -682,8 +683,8 @@ entries of a stream are held by quota and phase like any other. The front end
 takes ``o_off_phase``, ``o_at_quota`` and ``o_quota_clear`` for long bursts
 alone. Such a burst starts only in ranks where its domain is in phase, had no
 pair at quota in the previous cycle and has enough of the period left
-(section 3.4 of the interface document), because a stream that stops on held
-entries stops the W channel for every domain.
+(Hazelton-DMC interface specification, section 3.4), because a stream that stops
+on held entries stops the W channel for every domain.
 
 ``hz_prac_quota_check`` sums, for each phase p below the live ROT_LEN, the live
 QUOTA of the enabled domains whose PHASE is p, four domains per partial sum in
@@ -806,7 +807,7 @@ tRFC1, tRFCsb, tRREFD (REFsb to REFsb and to ACT) and tRFM. The traffic stub of
 fourth cycle after it is on the bus, as the scheduler does. Every run also
 carries the assertions of the units, ``a_rank_alert_bound`` included. The
 results below were taken with seeds 1 and 2 (``make unit-hz_refresh``, ``make
-unit-hz_prac``) on the RTL of this revision, all passing. The testbench of
+unit-hz_prac``) in ``make test`` of revision 2d1f23f, all passing. The testbench of
 ``hz_prac`` does not contain ``hz_refresh``.
 
 =========================  ===================================================================
@@ -846,7 +847,8 @@ t_ref_switch               Six mode changes at boundaries with refresh on and ra
                            debt counted across them within P + 1 and the pull-in limit
 t_switch_late              Demand episode in force at the switch to periodic, one late slot
 t_switch_demand            RFM request injected at the switch to demand in a quiet window, bound
-t_budget_word(_short)      One domain activating all 64 banks back to back, budgets exact
+t_budget_word              One domain activating all 64 banks back to back, budgets exact
+t_budget_short             The same with intervals of 150 cycles
 t_budget_edge              ACTs of one pair from three cycles before to one after each
                            boundary, with a budget of 2, throttle cycles exact
 t_attr(_periodic)          ALERT, stall and RFM attribution against a model of the tables
@@ -903,9 +905,11 @@ cycles before the boundary for the switch to demand mode and 5, 18, 28 or 58
 cycles before it for the switch to periodic mode, and not every pair of stop
 bound and offset is run.
 
-The heavy-hitter pipeline has not been through the full synthesis flow. A
-standalone Yosys and OpenSTA run of ``hz_prac_hh`` at the slow corner, with no
-buffer insertion, shows 0.70 ns of logic after the bank select on its worst
-path, the 64-to-1 read of a bank's entries and the row compare. The bank select
-register drives about 1,500 loads and relies on the flow's buffering, which
-that run does not do.
+The heavy-hitter pipeline has been timed only before placement. ``hz_prac``
+meets the clock with +1,533.7 ps in the full-size synthesis of revision 2d1f23f
+(Synthesis and timing, section 2), and it has not been laid out on the final
+RTL. An earlier standalone Yosys and OpenSTA run of ``hz_prac_hh`` at the slow
+corner, with no buffer insertion, showed 0.70 ns of logic after the bank select
+on its worst path, the 64-to-1 read of a bank's entries and the row compare. The
+bank select register drives about 1,500 loads and relies on the buffering of
+placement, which neither run includes.
