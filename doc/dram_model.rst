@@ -170,8 +170,8 @@ quiet time.
 
 The same bound is checked for each rank, because the controller sends RFMab to both ranks in
 every episode. A rank's first RFMab after the fall f is due in cycle f + 63. The controller starts
-the episode in cycle a = f + 3, and two kinds of refresh of the rank move the limit, as in the
-maintenance specification (sections 2 and 3.2):
+the episode in cycle a = f + 3, and two kinds of refresh of the rank move the limit, as in
+Refresh, RFM and ALERT Back-Off, sections 2 and 3.2:
 
 * A REFab on the bus at or before a + 2, which is in progress when the episode starts, moves it
   to E + 1. E is the REFab cycle plus tRFC1 in whole cycles.
@@ -208,7 +208,7 @@ The plusargs below are read when the model is first used.
 ========================= ========== ========================================================
 Plusarg                   Default    Meaning
 ========================= ========== ========================================================
-``+DRAM_ALERT_TH=N``      64         row count that asserts ALERT (64 or 128)
+``+DRAM_ALERT_TH=N``      64         row count that asserts ALERT (64, 128 or 255 in the tests)
 ``+DRAM_RFM_NEEDED=N``    1          RFMab that release ALERT (1, 2 or 4)
 ``+DRAM_ABO_DELAY=N``     RFM_NEEDED activations before a rank may assert again
 ``+DRAM_TRFM_NS=N``       350        RFM service time, 195, 275 or 350 ns (546, 770, 980 nCK)
