@@ -400,7 +400,8 @@ command at its phase and the next nCK, so slot 0 (phase 0) and slot 1 (phase 4) 
 The two slots of one cycle never address the same bank. The trace field of ACT, PRE and column
 commands names the domain of the request they serve. Maintenance commands (PREA, PREsb, REFab,
 REFsb, RFMab) have ``trace_valid`` low. Fields that a command does not use are zero, and every
-field of an empty slot is zero.
+field of an empty slot is zero, except in the first cycle of reset, when the fields of the last
+command can still show with ``o_cmdn_valid`` low.
 
 4.2 Timing rules
 ----------------
