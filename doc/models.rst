@@ -298,8 +298,8 @@ passed.
 
 The tests that change the mode by their own register writes while RFMs are issued
 (``maint_apply_hammer``, ``maint_periodic_alert`` and ``mix_modes``) turn off the RFM and PRD_RFM
-comparison, and the other counters are still compared. Their counter check prints "every counter
-compared exactly" all the same.
+comparison, and the other counters are still compared. Their counter check says so in its log
+line ("every counter compared exactly but RFM and PRD_RFM").
 
 8.5 Mixed-feature tests
 -----------------------

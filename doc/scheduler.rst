@@ -614,14 +614,7 @@ Maintenance commands on the issued bus and ``i_interval_start`` are not driven b
 9 Implementation
 ================
 
-``hz_sched`` alone was synthesized with Yosys and ABC on the ASAP7 RVT slow-corner libraries, with
-buffering and sizing but without placement or wire load. The result is 118,700 cells and a worst
-path of 1.69 ns against the 2.857 ns cycle. That run predates ``hz_sched_head``, the per-domain
-write counts, the solo turn set and the debt of ``hz_sched_dir`` and the head masks, which have not
-been synthesized. The full flow with placement has not been run.
-
-The head register and the kept banks of stage 2 (section 7.1) are new since the last synthesis of
-the full design and have not been synthesized, so no timing figure exists for them. They were
-kept off the pick paths of stage 2, which read the kept banks from registers with one bank lookup
-per entry beside the existing masks. The longest new path runs from the live starving vector
-through the hold test of the head register and the bank decoders into the kept-bank registers.
+``make synth`` of revision 2d1f23f gives ``hz_sched`` 4,246 registers and +560.2 ps of worst
+register slack at the slow corner before placement (Synthesis and timing, section 2). The head
+register and the kept banks of stage 2 (section 7.1) are kept off the pick paths of stage 2, which
+read the kept banks from registers with one bank lookup per entry beside the existing masks.

@@ -68,8 +68,8 @@ Unit                Registers  2d1f23f     5773884
 ==================  =========  ==========  ==========
 
 The scheduler, which failed by -110.8 ps in an earlier run, meets the clock with the registered
-live domains of the write-cap turn debt and the held head of section 7 of the scheduler
-specification. The failing path of ``hz_req_queue`` in revision 5773884 started at the free count
+live domains of the write-cap turn debt and the held head of the Scheduler
+specification, section 7. The failing path of ``hz_req_queue`` in revision 5773884 started at the free count
 of the read free list, ran through the round-robin split pick of ``hz_axi_front`` into the
 allocation select of the read entries (a net of fanout 128 with no buffer, 599 ps) and then
 through the held and charge logic of the entry into ``charge_r`` (2,946 ps against 2,788 ps

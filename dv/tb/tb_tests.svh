@@ -484,7 +484,8 @@ task automatic check_counters_body();
   if ((test_errors != errors_before || $test$plusargs("EPISODES")) && model.episodes.size() != 0) begin
     model.dump_episodes();
   end
-  $display("counters: %0d episodes, every counter compared exactly", model.episodes.size());
+  $display("counters: %0d episodes, every counter compared exactly%s", model.episodes.size(),
+           model.rfm_class_unsure ? " but RFM and PRD_RFM" : "");
 endtask
 
 // =============================================================================
