@@ -100,7 +100,10 @@ Parameter               Full size  Small build
 Eight domains is the smallest count at which the activation count RAM keeps its word of eight
 counts, and 16 read and 8 write entries are the smallest depths that still hold the reset read
 and write caps of a domain (16 and 8). Smaller values elaborate with width warnings and a wrong
-reset configuration, so they are not used.
+reset configuration, so they are not used. With eight domains the register decode of ``hz_csr``
+keeps the low three bits of the domain field of an address, so the domain registers and counters
+of domains 8 to 15 answer as those of domains 0 to 7 instead of with PSLVERR. The small build
+serves only the layout and the netlist checks, which do not depend on it.
 
 The small build of revision 9d287d2 was synthesized
 with the first step of ``make pnr`` and timed with ``syn/timing.tcl``. It has 152,464 cells, of
