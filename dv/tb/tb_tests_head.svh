@@ -1,95 +1,29 @@
 // =============================================================================
-// tb_tests_head.svh : PRE against the row of the oldest starving read
+// tb_tests_head.svh : PRE against the row of a new starving head
 // =============================================================================
 
 // =============================================================================
-// Head row check
+// Command record
 // =============================================================================
-// A request of domain d that arrived in cycle a is taken as starving from
-// cycle a + STARVE(d) + head_lag and as the head two cycles later, when it is
-// the oldest starving request. head_lag is measured by the test from the
-// ports (head_tests::calibrate). A row command on the bus in cycle t must keep
-// the rights of the head of cycle t - 1, so a PRE in cycle t to a bank whose
-// open row is hit by that head, a read, breaks section 7.1 of the scheduler
-// specification. A head that is new in cycle t can still lose its row in
-// that cycle. The check is on only where the test has measured head_lag and
-// knows that no request is throttled or blocked.
-bit               head_check_on;
-int               head_lag;
-logic [ROW_W-1:0] head_open_row [NUM_BANKS];
-bit               head_open     [NUM_BANKS];
-longint unsigned  head_violations;
-longint signed    head_last_pre [NUM_BANKS];
-
 typedef struct {
-  longint signed cycle;
-  int unsigned   bank;
-} head_pre_t;
+  longint signed    cycle;
+  cmd_e             kind;
+  int unsigned      bank;
+  logic [ROW_W-1:0] row;
+} head_cmd_t;
 
-head_pre_t        head_pres     [$];
-
-initial begin
-  head_check_on   = 0;
-  head_lag        = 0;
-  head_violations = 0;
-  for (int b = 0; b < NUM_BANKS; b++) begin
-    head_open[b]     = 0;
-    head_last_pre[b] = -1;
-  end
-end
-
-function automatic longint signed head_cycle_of(int i);
-  return dep_reqs[i].arrival + longint'(cfg_starve[dep_reqs[i].domain]) + head_lag + 2;
-endfunction
-
-// Head of cycle at: the oldest request that is starving by cycle at - 2, or -1
-function automatic int head_at(longint signed at);
-  int oldest;
-  oldest = -1;
-  foreach (dep_reqs[i]) begin
-    if (dep_reqs[i].served >= 0 || head_cycle_of(i) > at) continue;
-    if (oldest < 0 || dep_reqs[i].arrival < dep_reqs[oldest].arrival) oldest = i;
-  end
-  return oldest;
-endfunction
+head_cmd_t head_cmds[$];
 
 always @(posedge clk) begin
   if (!rst_n) begin
-    for (int b = 0; b < NUM_BANKS; b++) head_open[b] = 0;
+    head_cmds.delete();
   end else begin
-    if (cmd1_valid) begin
-      int unsigned bank;
-      bank = int'({cmd1_rank, cmd1_bg, cmd1_ba});
-      case (cmd_e'(cmd1_type))
-        CMD_ACT: begin
-          head_open[bank]     = 1;
-          head_open_row[bank] = cmd1_row;
-        end
-        CMD_PRE: begin
-          int i;
-          head_last_pre[bank] = cycle;
-          head_pres.push_back('{cycle, bank});
-          i = head_check_on ? head_at(cycle - 1) : -1;
-          if (i >= 0 && head_open[bank] && !dep_reqs[i].is_write &&
-              int'(tb_ref_model::block_bank(dep_reqs[i].block)) == bank &&
-              dep_reqs[i].block[BLOCK_ADDR_W-1 -: ROW_W] == head_open_row[bank]) begin
-            head_violations++;
-            test_error($sformatf(
-                       "PRE to bank %0d closes row %h, hit by the read of domain %0d that arrived in cycle %0d and is the head from cycle %0d",
-                       bank, head_open_row[bank], dep_reqs[i].domain, dep_reqs[i].arrival,
-                       head_cycle_of(i)));
-          end
-          head_open[bank] = 0;
-        end
-        CMD_PREA: for (int b = 0; b < BANKS_PER_RANK; b++) head_open[(int'(cmd1_rank) << 5) | b] = 0;
-        CMD_PRESB: begin
-          for (int g = 0; g < NUM_BG; g++) head_open[int'({cmd1_rank, 3'(g), cmd1_ba})] = 0;
-        end
-        default: ;
-      endcase
+    if (cmd0_valid) begin
+      head_cmds.push_back('{cycle, cmd_e'(cmd0_type), int'({cmd0_rank, cmd0_bg, cmd0_ba}), '0});
     end
-    if (cmd0_valid && (cmd_e'(cmd0_type) == CMD_RDA || cmd_e'(cmd0_type) == CMD_WRA)) begin
-      head_open[int'({cmd0_rank, cmd0_bg, cmd0_ba})] = 0;
+    if (cmd1_valid) begin
+      head_cmds.push_back('{cycle, cmd_e'(cmd1_type), int'({cmd1_rank, cmd1_bg, cmd1_ba}),
+                            cmd1_row});
     end
   end
 end
@@ -106,130 +40,152 @@ class head_tests;
     dep = new();
   endfunction
 
-  function int find_act(int unsigned bank, logic [ROW_W-1:0] row, longint signed from);
-    return iso.iso_find_act(bank, row, from);
+  // Column commands on the bus in cycles from .. to
+  function int unsigned column_count(longint signed from, longint signed to);
+    int unsigned count;
+    count = 0;
+    foreach (head_cmds[i]) begin
+      if (head_cmds[i].cycle >= from && head_cmds[i].cycle <= to && is_col_cmd(head_cmds[i].kind))
+        count++;
+    end
+    return count;
+  endfunction
+
+  // Writes of a domain that are in the write queue in a cycle
+  function int unsigned writes_pending(int unsigned domain, longint signed at);
+    int unsigned count;
+    count = 0;
+    foreach (dep_reqs[i]) begin
+      if (dep_reqs[i].is_write && dep_reqs[i].domain == domain && dep_reqs[i].arrival < at &&
+          (dep_reqs[i].served < 0 || dep_reqs[i].served > at))
+        count++;
+    end
+    return count;
+  endfunction
+
+  // First PRE to a bank in cycles from .. to, or -1
+  function longint signed first_pre(int unsigned bank, longint signed from, longint signed to);
+    foreach (head_cmds[i]) begin
+      if (head_cmds[i].cycle >= from && head_cmds[i].cycle <= to && head_cmds[i].bank == bank &&
+          head_cmds[i].kind == CMD_PRE)
+        return head_cmds[i].cycle;
+    end
+    return -1;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Starving lag from the ports
+  // Head rights on one bank
   // ---------------------------------------------------------------------------
-  // A domain of weight 0 gets no row command while a weighted domain has
-  // live row work, except through the starving class (scheduler
-  // specification, section 6). Domain 3 (weight 0) reads a closed bank of
-  // rank 1 while domain 6 keeps 16-beat reads to random rows of the eight
-  // banks of one bank index in rank 0 queued. Those are served at the row
-  // cycle of each bank, so domain 6 always has misses queued, and the ACT of
-  // domain 3 waits until its read is starving. Stage 1 registers the
-  // starving bit in the cycle c in which it rises and the ACT is on the bus
-  // in c + 3, so the lag is the ACT latency minus the threshold minus 3.
-  //
-  // A sample is dropped when the ACT comes before the threshold, which
-  // happens when every bank of domain 6 is open at once or its credit
-  // reloads. A sample can also come late when the read splitter serves
-  // domain 6 first. The lag taken is the most frequent one, seen at least
-  // three times.
-  task calibrate(output bit valid);
-    localparam int SAMPLES = 6;
-    tb_rng         rng;
-    int            lags  [SAMPLES];
-    int            count [int];
-    int            best;
-
-    rng = new(seed * 31 + 7);
-    for (int i = 0; i < 100; i++) begin
-      fabric.master[6].add(0, make_addr(0, 0, 0, rng.range(1000, 60000), 0), 16, 6, BURST_INCR,
-                           96 + i % 8);
-    end
-    clocks(150);
-    valid = 1;
-    for (int k = 0; k < SAMPLES; k++) begin
-      addr_t         addr;
-      int unsigned   bank;
-      longint signed from;
-      int            index;
-      int            req;
-      addr  = make_addr(1, k, 1, 900 + k, 0);
-      bank  = int'({1'b1, 3'(k), 2'd1});
-      from  = cycle;
-      iso.iso_read_at(cycle + 1, 3, addr, 48 + k);
-      iso.iso_wait_act(bank, 16'(900 + k), from, int'(cfg_starve[3]) + 200, index);
-      req = dep.find_req(3, 0, addr, from);
-      if (index < 0 || req < 0) begin
-        test_error($sformatf("calibration read %0d of domain 3 was not activated", k));
-        valid = 0;
+  // The read's bank is followed from its ACT up to its column command. A PRE
+  // that closes the read's row, or an ACT of another row, in a cycle from
+  // first on breaks the rights of section 7.1 of the scheduler specification.
+  function int unsigned head_breaks(int unsigned bank, logic [ROW_W-1:0] row, longint signed act,
+                                    longint signed first, longint signed column);
+    int unsigned      breaks;
+    bit               open;
+    logic [ROW_W-1:0] open_row;
+    breaks   = 0;
+    open     = 1;
+    open_row = row;
+    foreach (head_cmds[i]) begin
+      head_cmd_t c;
+      c = head_cmds[i];
+      if (c.cycle <= act || c.cycle >= column) continue;
+      if (c.kind == CMD_PREA || c.kind == CMD_PRESB || c.kind == CMD_REFAB ||
+          c.kind == CMD_REFSB || c.kind == CMD_RFMAB) begin
+        if (c.bank / BANKS_PER_RANK == bank / BANKS_PER_RANK) open = 0;
         continue;
       end
-      lags[k] = int'(iso_acts[index].cycle - dep_reqs[req].arrival) - int'(cfg_starve[3]) - 3;
-      $display("head_pre_race: calibration %0d, AR in cycle %0d, ACT in cycle %0d, lag %0d%s", k,
-               dep_reqs[req].arrival, iso_acts[index].cycle, lags[k],
-               (lags[k] < 0) ? ", before the threshold, dropped" : "");
-      clocks(20);
-      if (lags[k] < 0) continue;
-      if (!count.exists(lags[k])) count[lags[k]] = 0;
-      count[lags[k]]++;
+      if (c.bank != bank) continue;
+      case (c.kind)
+        CMD_PRE: begin
+          if (c.cycle >= first && open && open_row == row) begin
+            breaks++;
+            test_error($sformatf(
+                       "PRE to bank %0d in cycle %0d closes row %h of the starving read, which is the head from cycle %0d at the latest",
+                       bank, c.cycle, row, first - 1));
+          end
+          open = 0;
+        end
+        CMD_ACT: begin
+          if (c.cycle >= first && c.row != row) begin
+            breaks++;
+            test_error($sformatf(
+                       "ACT of row %h to bank %0d in cycle %0d takes the bank of the starving read, which is the head from cycle %0d at the latest",
+                       c.row, bank, c.cycle, first - 1));
+          end
+          open     = 1;
+          open_row = c.row;
+        end
+        CMD_RDA, CMD_WRA: open = 0;
+        default: ;
+      endcase
     end
-    best = -1;
-    foreach (count[lag]) if (best < 0 || count[lag] > count[best]) best = lag;
-    if (best < 0 || count[best] < 3) begin
-      test_error("calibration: no starving lag was seen three times");
-      valid = 0;
-    end
-    head_lag = best;
-    $display("head_pre_race: starving lag %0d cycles after AR plus threshold", head_lag);
-    fabric.master[6].flush();
-    wait_quiet(20000);
-  endtask
+    return breaks;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // head_pre_race: a PRE in flight as a read hit becomes the head
   // ---------------------------------------------------------------------------
-  // Domain 1 (weight 1) streams single-beat writes that hit one row in every
-  // bank group of rank 0, which holds the controller in write mode (WQ_HIGH
-  // 4, WQ_LOW 1). In each trial domain 4 (threshold 64) reads bank X of rank
-  // 1, which activates X and then waits as a read hit. Domain 2 then writes
-  // another row of X, so a PRE to X is picked by the row-hit-first rule of
-  // write mode. Domains 2 and 4 have weight 255, so their row commands never
-  // wait behind those of domain 1. The arrival of the write is stepped so
-  // that its PRE would reach the bus from two cycles before to three cycles
-  // after the cycle in which the read becomes the head. From the cycle after
-  // that no PRE may reach X until the read's column command is on the bus.
-  // The PRE latency is measured first with a read of domain 5, which never
-  // starves.
+  // Domain 1 keeps 16 single-beat writes to one bank of rank 0 queued, which
+  // holds the controller in write mode (WQ_HIGH 4, WQ_LOW 1). T_CCD_L_WR is
+  // 2047 nCK, so those writes take the column slot only once in 256 cycles.
+  // In each trial domain 5 (threshold 0xFFFF) and domain 4 (threshold 64)
+  // read two other banks of rank 1 and wait there as row hits. Domain 2
+  // then writes another row of the bank of domain 4, which the row-hit-first
+  // rule of write mode lets it precharge. Domains 2, 4 and 5 have weight 255.
+  //
+  // The head cycle h is taken from the bus, because the cycle in which the
+  // read turns starving is not known. With domain 1 live, write mode ends
+  // only for a read head (scheduler specification, section 5). Stage 1 sees
+  // read mode from h + 1, so the first read column command F is on the bus
+  // in h + 4 when the column slot is empty in the 12 cycles before it, and
+  // later otherwise. The read of domain 5 is F when the read of domain 4 has
+  // lost its row. A PRE that closes the read's row, or an ACT of another
+  // row to its bank, from F - 3 up to the read's column command is an error.
+  //
+  // The write is aimed with the lags of the earlier trials. A trial counts
+  // for the offset of its predicted PRE from its own F - 4 only when the
+  // column slot was empty before F. The PRE latency is measured first with a
+  // read of domain 5.
   task t_head_pre_race();
-    localparam int THRESHOLD = 64;
-    localparam int FIRST     = -2;
-    localparam int LAST      = 3;
-    bit            valid;
+    localparam int THRESHOLD  = 64;
+    localparam int FIRST      = -2;
+    localparam int LAST       = 3;
+    localparam int PLACEMENTS = 2;
+    localparam int TRIALS     = 200;
+    localparam int QUIET      = 12;
+    tb_rng         rng;
     int            pre_latency;
     int            placed      [int];
+    int            closed      [int];
+    int            lag;
+    int            lag_low;
+    int            lag_high;
+    int            judged;
+    int unsigned   breaks;
     int            trial;
+    bit            done;
 
-    cfg_refresh     = 0;
-    cfg_sched       = 32'h0004_0104;
-    cfg_weight[3]   = 8'd0;
-    cfg_weight[2]   = 8'd255;
-    cfg_weight[4]   = 8'd255;
-    cfg_weight[5]   = 8'd255;
-    cfg_weight[6]   = 8'd255;
-    cfg_rd_cap[6]   = 7'd48;
-    cfg_wr_cap[1]   = 6'd16;
+    cfg_refresh           = 0;
+    cfg_sched             = 32'h0004_0104;
+    cfg_weight[2]         = 8'd255;
+    cfg_weight[4]         = 8'd255;
+    cfg_weight[5]         = 8'd255;
+    cfg_wr_cap[1]         = 6'd16;
     for (int d = 0; d < NUM_DOMAINS; d++) cfg_starve[d] = 16'hFFFF;
-    cfg_starve[3]   = 16'(THRESHOLD);
-    cfg_starve[4]   = 16'(THRESHOLD);
-    cfg_timing.t_refi = 16'd30000;
-    watchdog_limit  = 80000;
+    cfg_starve[4]         = 16'(THRESHOLD);
+    cfg_timing.t_refi     = 16'd30000;
+    cfg_timing.t_ccd_l_wr = 11'd2047;
+    watchdog_limit        = 200000;
     power_on();
     dut_setup();
-
-    test_phase = "calibration";
-    calibrate(valid);
-    if (!valid) return;
+    rng = new(seed * 31 + 7);
 
     // Write stream of domain 1
     test_phase = "write stream";
-    for (int i = 0; i < 6000; i++) begin
-      fabric.master[1].add(1, make_addr(0, i % NUM_BG, 0, 7, (i / NUM_BG) % 64), 1, 6, BURST_INCR,
-                           16 + i % 4);
+    for (int i = 0; i < 800; i++) begin
+      fabric.master[1].add(1, make_addr(0, 0, 0, 7, i % 64), 1, 6, BURST_INCR, 16 + i % 4);
     end
     clocks(200);
 
@@ -239,6 +195,7 @@ class head_tests;
     for (trial = 0; trial < 2; trial++) begin
       int unsigned   bank;
       longint signed from;
+      longint signed pre;
       int            index;
       int            req;
       bank = int'({1'b1, 3'(trial), 2'd0});
@@ -249,90 +206,147 @@ class head_tests;
       clocks(30);
       from = cycle;
       iso.iso_write_at(cycle + 1, 2, make_addr(1, trial, 0, 501, 0), 36);
-      while (cycle < from + 100 && head_last_pre[bank] < from) @(posedge clk);
+      pre = -1;
+      while (cycle < from + 100 && pre < 0) begin
+        @(posedge clk);
+        pre = first_pre(bank, from, cycle);
+      end
       req = dep.find_req(2, 1, make_addr(1, trial, 0, 501, 0), from);
-      if (head_last_pre[bank] < from || req < 0) begin
+      if (pre < 0 || req < 0) begin
         test_error($sformatf("PRE latency: no PRE to bank %0d within 100 cycles of the write", bank));
         return;
       end
-      $display("head_pre_race: PRE latency from the W beat %0d cycles",
-               head_last_pre[bank] - dep_reqs[req].arrival);
-      if (pre_latency < 0 || head_last_pre[bank] - dep_reqs[req].arrival < pre_latency)
-        pre_latency = int'(head_last_pre[bank] - dep_reqs[req].arrival);
+      $display("head_pre_race: PRE latency from the W beat %0d cycles", pre - dep_reqs[req].arrival);
+      if (pre_latency >= 0 && pre - dep_reqs[req].arrival != pre_latency) begin
+        test_error($sformatf("PRE latency: %0d cycles, then %0d", pre_latency,
+                             pre - dep_reqs[req].arrival));
+      end
+      pre_latency = int'(pre - dep_reqs[req].arrival);
       clocks(40);
     end
 
     // Trials
-    head_check_on = 1;
-    for (int step = FIRST; step <= LAST; step++) begin
-      for (int attempt = 0; attempt < 3 && !placed.exists(step); attempt++) begin
-        int unsigned   bank;
-        int unsigned   bg;
-        int unsigned   ba;
-        addr_t         read_addr;
-        addr_t         write_addr;
-        longint signed from;
-        longint signed head;
-        longint signed predicted;
-        longint signed pre;
-        longint signed column;
-        int            index;
-        int            read_req;
-        int            write_req;
+    lag_low  = 2;
+    lag_high = 2;
+    judged   = 0;
+    breaks   = 0;
+    done     = 0;
+    for (int o = FIRST; o <= LAST; o++) placed[o] = 0;
+    for (trial = 0; trial < TRIALS && !done; trial++) begin
+      int unsigned   bg;
+      int unsigned   ba;
+      int unsigned   bank;
+      logic [ROW_W-1:0] row;
+      addr_t         read_addr;
+      addr_t         marker_addr;
+      addr_t         write_addr;
+      longint signed from;
+      longint signed aim;
+      longint signed first;
+      longint signed head;
+      longint signed predicted;
+      longint signed pre;
+      longint signed column;
+      int            target;
+      int            offset;
+      int            index;
+      int            read_req;
+      int            marker_req;
+      int            write_req;
+      bit            clean;
 
-        trial++;
-        bg         = trial % NUM_BG;
-        ba         = 1 + (trial / NUM_BG) % 3;
-        bank       = int'({1'b1, 3'(bg), 2'(ba)});
-        read_addr  = make_addr(1, bg, ba, 600 + trial, 0);
-        write_addr = make_addr(1, bg, ba, 700 + trial, 0);
-        test_phase = $sformatf("trial %0d", trial);
-        from       = cycle;
-        iso.iso_read_at(cycle + 1, 4, read_addr, 64 + trial % 8);
-        iso.iso_wait_act(bank, 16'(600 + trial), from, 60, index);
-        read_req = dep.find_req(4, 0, read_addr, from);
-        if (index < 0 || read_req < 0) begin
-          test_error($sformatf("trial %0d: the read of domain 4 was not activated", trial));
-          continue;
-        end
-        head = head_cycle_of(read_req);
-        iso.iso_write_at(head + step - pre_latency - 1, 2, write_addr, 36);
-        while (cycle < head + 400 && (dep_reqs[read_req].served < 0 ||
-                                      dep.find_req(2, 1, write_addr, from) < 0 ||
-                                      dep_reqs[dep.find_req(2, 1, write_addr, from)].served < 0))
-          @(posedge clk);
-        write_req = dep.find_req(2, 1, write_addr, from);
-        if (write_req < 0 || dep_reqs[read_req].served < 0 || dep_reqs[write_req].served < 0) begin
-          test_error($sformatf("trial %0d: the read or the write to bank %0d was not served",
-                               trial, bank));
-          continue;
-        end
-        predicted = dep_reqs[write_req].arrival + pre_latency;
-        column    = dep_reqs[read_req].served;
-        pre       = first_pre(bank, dep_reqs[write_req].arrival);
-        $display("head_pre_race: trial %0d bank %0d, head from %0d, PRE predicted %0d (%0d), first PRE %0d (%0d), column command of the read %0d%s",
-                 trial, bank, head, predicted, predicted - head, pre, pre - head, column,
-                 (pre >= 0 && pre < column) ? ", row closed first" : "");
-        if (predicted - head == step) placed[step] = 1;
-        clocks(40);
+      bg          = trial % NUM_BG;
+      ba          = 1 + (trial / NUM_BG) % 3;
+      bank        = int'({1'b1, 3'(bg), 2'(ba)});
+      row         = ROW_W'(1000 + trial);
+      read_addr   = make_addr(1, bg, ba, 1000 + trial, 0);
+      write_addr  = make_addr(1, bg, ba, 2000 + trial, 0);
+      marker_addr = make_addr(1, (bg + 4) % NUM_BG, 0, 3000 + trial, 0);
+      test_phase  = $sformatf("trial %0d", trial);
+
+      // Reads of domains 5 and 4, AR phase varied
+      from = cycle;
+      iso.iso_read_at(cycle + 1, 5, marker_addr, 80 + trial % 8);
+      iso.iso_read_at(cycle + 2 + rng.range(0, 15), 4, read_addr, 64 + trial % 8);
+      iso.iso_wait_act(bank, row, from, 80, index);
+      read_req   = dep.find_req(4, 0, read_addr, from);
+      marker_req = dep.find_req(5, 0, marker_addr, from);
+      if (index < 0 || read_req < 0 || marker_req < 0) begin
+        test_error($sformatf("trial %0d: the read of domain 4 was not activated", trial));
+        continue;
       end
-      check(placed.exists(step), $sformatf(
-            "PRE could not be placed %0d cycles from the cycle in which the read becomes the head",
-            step));
+
+      // Conflicting write, aimed with the lags seen so far
+      target = FIRST;
+      for (int o = FIRST; o <= LAST; o++) if (placed[o] < placed[target]) target = o;
+      aim = dep_reqs[read_req].arrival + THRESHOLD + lag_low +
+            longint'(rng.range(0, lag_high - lag_low)) + target - pre_latency - 1;
+      if (aim <= cycle) aim = cycle + 1;
+      iso.iso_write_at(aim, 2, write_addr, 36);
+
+      while (cycle < from + 800 && (dep_reqs[read_req].served < 0 ||
+                                    dep_reqs[marker_req].served < 0 ||
+                                    dep.find_req(2, 1, write_addr, from) < 0 ||
+                                    !dep.served(2, 1, write_addr, from)))
+        @(posedge clk);
+      write_req = dep.find_req(2, 1, write_addr, from);
+      if (write_req < 0 || dep_reqs[read_req].served < 0 || dep_reqs[marker_req].served < 0 ||
+          dep_reqs[write_req].served < 0) begin
+        test_error($sformatf("trial %0d: a read or the write to bank %0d was not served", trial,
+                             bank));
+        continue;
+      end
+
+      // Head from the first read column command
+      column = dep_reqs[read_req].served;
+      first  = (column < dep_reqs[marker_req].served) ? column : dep_reqs[marker_req].served;
+      head   = first - 4;
+      check(first >= dep_reqs[read_req].arrival + THRESHOLD + 6, $sformatf(
+            "trial %0d: first read column command in cycle %0d, before the read that arrived in cycle %0d can be the head",
+            trial, first, dep_reqs[read_req].arrival));
+      check(writes_pending(1, head) > 1, $sformatf(
+            "trial %0d: domain 1 had %0d writes queued in cycle %0d, so write mode could end without a head",
+            trial, writes_pending(1, head), head));
+      breaks += head_breaks(bank, row, iso_acts[index].cycle, head + 1, column);
+
+      // Placement against the head of this trial
+      clean     = column_count(first - QUIET, first - 1) == 0;
+      predicted = dep_reqs[write_req].arrival + pre_latency;
+      offset    = int'(predicted - head);
+      pre       = first_pre(bank, iso_acts[index].cycle + 1, column - 1);
+      if (clean) begin
+        judged++;
+        lag = int'(head - dep_reqs[read_req].arrival) - THRESHOLD;
+        if (judged == 1 || lag < lag_low) lag_low = lag;
+        if (judged == 1 || lag > lag_high) lag_high = lag;
+        if (offset >= FIRST && offset <= LAST && (pre < 0 || pre == predicted)) begin
+          placed[offset]++;
+          if (pre >= 0) closed[offset] = closed.exists(offset) ? closed[offset] + 1 : 1;
+        end
+      end
+      $display("head_pre_race: trial %0d bank %0d, AR %0d, head by %0d (AR + %0d + %0d), PRE predicted %0d (%0d), PRE before the column command %0d, column command %0d%s",
+               trial, bank, dep_reqs[read_req].arrival, head, THRESHOLD,
+               head - dep_reqs[read_req].arrival - THRESHOLD, predicted, offset, pre, column,
+               clean ? "" : ", column slot busy before F, not placed");
+      done = 1;
+      for (int o = FIRST; o <= LAST; o++) if (placed[o] < PLACEMENTS) done = 0;
+      clocks(20 + rng.range(0, 15));
     end
-    head_check_on = 0;
+
+    // Verdict
+    for (int o = FIRST; o <= LAST; o++) begin
+      $display("head_pre_race: offset %0d, %0d trials placed, %0d with the row closed first", o,
+               placed[o], closed.exists(o) ? closed[o] : 0);
+      check(placed[o] >= PLACEMENTS, $sformatf(
+            "PRE placed %0d times %0d cycles from the cycle in which the read becomes the head, %0d needed",
+            placed[o], o, PLACEMENTS));
+    end
+    $display("head_pre_race: %0d trials, %0d with an empty column slot before F, head %0d to %0d cycles after AR plus threshold",
+             trial, judged, lag_low, lag_high);
     fabric.master[1].flush();
     wait_quiet(20000);
-    $display("head_pre_race: %0d PREs against the row of the head", head_violations);
+    $display("head_pre_race: %0d row commands against the rights of the head", breaks);
   endtask
-
-  // First PRE to a bank after a cycle, from the command record
-  function longint signed first_pre(int unsigned bank, longint signed from);
-    foreach (head_pres[i]) begin
-      if (head_pres[i].cycle > from && head_pres[i].bank == bank) return head_pres[i].cycle;
-    end
-    return -1;
-  endfunction
 
   task run(string name, output bit handled);
     handled = 1'b1;
