@@ -1,30 +1,7 @@
 #!/usr/bin/env bash
-# Runs every unit test of hz_axi_front on fixed seeds: run.sh BINARY RESULTFILE
-set -u
-BIN=$1
-OUT=$2
-TESTS="t_basic t_bursts t_errors t_random t_reset t_id_order t_domain_full t_long_burst"
-SEEDS="1 2"
-LOGDIR=$(dirname "$OUT")/hz_axi_front_logs
-mkdir -p "$LOGDIR"
-
-run_one() {
-  local test=$1 seed=$2 log="$LOGDIR/$1_$2.log"
-  timeout 120 "$BIN" +TEST="$test" +SEED="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 > "$log" 2>&1
-  if grep -q "^PASS $test" "$log"; then
-    echo "PASS ${test}_s$seed"
-  else
-    local why
-    why=$(grep -m1 -E "^FAIL|Assertion|%Error" "$log" | tr -s ' ' | cut -c1-160)
-    echo "FAIL ${test}_s$seed ${why:-no result line}"
-  fi
-}
-export -f run_one
-export BIN LOGDIR
-
-for test in $TESTS; do
-  for seed in $SEEDS; do
-    echo "$test $seed"
-  done
-done | xargs -P "$(nproc)" -n 2 bash -c 'run_one "$0" "$1"' >> "$OUT"
+# =============================================================================
+# run.sh : hz_axi_front unit tests on fixed seeds
+# =============================================================================
+# Usage: run.sh BINARY RESULTFILE
+here=$(dirname "$0")
+exec bash "$here/../run_tests.sh" "$here/tests.list" 120 '{test}_s{seed}' "$@"

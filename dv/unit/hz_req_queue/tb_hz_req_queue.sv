@@ -2112,9 +2112,9 @@ module tb_hz_req_queue;
         cycle, seen_issue, seen_held, seen_urgent, seen_starving, seen_throttle, seen_hit,
         seen_borrow);
     if (errors == 0) begin
-      $display("PASS %s.%0d", test_name, seed);
+      $display("PASS %s", test_name);
     end else begin
-      $display("FAIL %s.%0d %0d errors, first at %s", test_name, seed, errors, first_error);
+      $display("FAIL %s %0d errors, first at %s", test_name, errors, first_error);
     end
     $finish;
   end
