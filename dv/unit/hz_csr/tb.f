@@ -1,1 +1,2 @@
++incdir+dv/unit
 dv/unit/hz_csr/tb_hz_csr.sv

@@ -9,7 +9,6 @@ module tb_hz_csr;
   timeunit 1ps; timeprecision 1ps;
 
   localparam int CLK_HALF = 1428;
-  localparam int MAX_ERRORS = 10;
   localparam int NUM_KINDS = 5;
   localparam int NUM_GLOBAL = 3;
   localparam int NUM_DOM_REGS = 5;
@@ -155,20 +154,7 @@ module tb_hz_csr;
   // ===========================================================================
   // Bookkeeping
   // ===========================================================================
-  string  test_name;
-  int     errors;
-  string  first_error;
-  longint cycle;
-
-  function automatic void fail(string reason);
-    if (errors == 0) begin
-      first_error = $sformatf("cycle %0d: %s", cycle, reason);
-    end
-    errors++;
-    if (errors <= MAX_ERRORS) begin
-      $display("ERROR %s cycle %0d: %s", test_name, cycle, reason);
-    end
-  endfunction
+  `include "tb_unit_report.svh"
 
   // ===========================================================================
   // Register model
@@ -1575,11 +1561,7 @@ module tb_hz_csr;
     endcase
     wait_cycles(4);
 
-    if (errors == 0) begin
-      $display("PASS %s", test_name);
-    end else begin
-      $display("FAIL %s %s", test_name, first_error);
-    end
+    report();
     $finish;
   end
 

@@ -9,7 +9,6 @@ module tb_hz_dfi_if;
   timeunit 1ps; timeprecision 1ps;
 
   localparam int CLK_HALF = 1428;
-  localparam int MAX_ERRORS = 10;
 
   // ===========================================================================
   // DUT
@@ -84,10 +83,7 @@ module tb_hz_dfi_if;
   // ===========================================================================
   // Test state
   // ===========================================================================
-  string                    test_name;
-  int                       errors;
-  string                    first_error;
-  longint                   cycle;
+  `include "tb_unit_report.svh"
 
   // Stimulus knobs
   int                       col_pct;
@@ -152,16 +148,6 @@ module tb_hz_dfi_if;
     entry.urgent   = 1'($urandom());
     entry.starving = 1'($urandom());
     return entry;
-  endfunction
-
-  function automatic void fail(string reason);
-    if (errors == 0) begin
-      first_error = $sformatf("cycle %0d: %s", cycle, reason);
-    end
-    errors++;
-    if (errors <= MAX_ERRORS) begin
-      $display("ERROR %s cycle %0d: %s", test_name, cycle, reason);
-    end
   endfunction
 
   // ===========================================================================
@@ -589,11 +575,7 @@ module tb_hz_dfi_if;
       default:         fail($sformatf("unknown test %s", test_name));
     endcase
 
-    if (errors == 0) begin
-      $display("PASS %s", test_name);
-    end else begin
-      $display("FAIL %s %s", test_name, first_error);
-    end
+    report();
     $finish;
   end
 
