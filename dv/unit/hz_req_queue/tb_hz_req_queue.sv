@@ -10,7 +10,6 @@ module tb_hz_req_queue;
   localparam int PAIRS = NUM_DOMAINS * NUM_BANKS;
   localparam int PHASES = NUM_RANKS * NUM_DOMAINS;
   localparam int TICK_SLACK = 33;
-  localparam int MAX_ERRORS = 8;
 
   // ===========================================================================
   // DUT
@@ -174,7 +173,6 @@ module tb_hz_req_queue;
   logic         [ PAIRS-1:0] at_quota_m;
   logic         [PHASES-1:0] off_m;
   longint                    seq_count;
-  longint                    cycle;
 
   // Stimulus of one cycle
   typedef struct {
@@ -213,22 +211,11 @@ module tb_hz_req_queue;
 
   stim_t st;
   stim_t st_idle;
-  string test_name;
   int    seed;
-  int    errors;
-  string first_error;
   int    taken_rd;
   int    taken_wr;
 
-  function automatic void fail(string msg);
-    if (errors == 0) begin
-      first_error = $sformatf("cycle %0d: %s", cycle, msg);
-    end
-    if (errors < MAX_ERRORS) begin
-      $display("ERROR cycle %0d: %s", cycle, msg);
-    end
-    errors++;
-  endfunction
+  `include "tb_unit_report.svh"
 
   function automatic void model_reset();
     for (int e = 0; e < RQ_DEPTH; e++) begin
@@ -673,6 +660,21 @@ module tb_hz_req_queue;
     e.seen_count     = 0;
   endfunction
 
+  function automatic model_entry_t new_entry(bit err, bit exempt, logic [BLK_W-1:0] addr,
+                                             int domain);
+    model_entry_t entry;
+    entry           = '{default: 0};
+    entry.valid     = 1'b1;
+    entry.err       = err;
+    entry.exempt    = exempt;
+    entry.addr      = addr;
+    entry.domain    = domain;
+    entry.seq       = seq_count;
+    entry.enq_cycle = cycle;
+    entry.deadline  = cycle + longint'(dom_cfg[domain].starve);
+    return entry;
+  endfunction
+
   function automatic void model_update();
     for (int e = 0; e < RQ_DEPTH; e++) begin
       hold_candidates(rq_m[e]);
@@ -681,48 +683,12 @@ module tb_hz_req_queue;
       hold_candidates(wq_m[e]);
     end
     if (st.wr_v) begin
-      wq_m[taken_wr] = '{
-          valid: 1'b1,
-          err: 1'b0,
-          issued: 1'b0,
-          exempt: st.wr_exempt && !st.exempt_clear,
-          addr: st.wr_a,
-          domain: st.wr_d,
-          seq: seq_count,
-          enq_cycle: cycle,
-          deadline: cycle + longint'(dom_cfg[st.wr_d].starve),
-          dep_valid: 1'b0,
-          dep_domain: 0,
-          seen_count: 0,
-          seen_domain_0: 0,
-          seen_domain_1: 0,
-          weigh_count: 0,
-          weigh_domain_0: 0,
-          weigh_domain_1: 0
-      };
+      wq_m[taken_wr] = new_entry(1'b0, st.wr_exempt && !st.exempt_clear, st.wr_a, st.wr_d);
       seq_count++;
       note_newcomer(wq_m[taken_wr]);
     end
     if (st.rd_v) begin
-      rq_m[taken_rd] = '{
-          valid: 1'b1,
-          err: st.rd_err,
-          issued: 1'b0,
-          exempt: 1'b0,
-          addr: st.rd_a,
-          domain: st.rd_d,
-          seq: seq_count,
-          enq_cycle: cycle,
-          deadline: cycle + longint'(dom_cfg[st.rd_d].starve),
-          dep_valid: 1'b0,
-          dep_domain: 0,
-          seen_count: 0,
-          seen_domain_0: 0,
-          seen_domain_1: 0,
-          weigh_count: 0,
-          weigh_domain_0: 0,
-          weigh_domain_1: 0
-      };
+      rq_m[taken_rd] = new_entry(st.rd_err, 1'b0, st.rd_a, st.rd_d);
       seq_count++;
       if (!st.rd_err) begin
         note_newcomer(rq_m[taken_rd]);
@@ -864,19 +830,29 @@ module tb_hz_req_queue;
     end
   endfunction
 
-  task automatic enq_read(logic [BLK_W-1:0] addr, int domain, output int entry);
+  // Enqueues of the next step, returning the entry they will take
+  function automatic int stage_read(logic [BLK_W-1:0] addr, int domain);
     st.rd_v = 1'b1;
     st.rd_a = addr;
     st.rd_d = domain;
-    entry   = int'(rd_enq_entry);
+    return int'(rd_enq_entry);
+  endfunction
+
+  function automatic int stage_write(logic [BLK_W-1:0] addr, int domain, bit exempt = 1'b0);
+    st.wr_v      = 1'b1;
+    st.wr_a      = addr;
+    st.wr_d      = domain;
+    st.wr_exempt = exempt;
+    return int'(wr_enq_entry);
+  endfunction
+
+  task automatic enq_read(logic [BLK_W-1:0] addr, int domain, output int entry);
+    entry = stage_read(addr, domain);
     step();
   endtask
 
   task automatic enq_write(logic [BLK_W-1:0] addr, int domain, output int entry);
-    st.wr_v = 1'b1;
-    st.wr_a = addr;
-    st.wr_d = domain;
-    entry   = int'(wr_enq_entry);
+    entry = stage_write(addr, domain);
     step();
   endtask
 
@@ -1194,14 +1170,8 @@ module tb_hz_req_queue;
     int               r;
     addr = make_addr(0, 1, 2, 16'h77, 1);
     enq_write(addr, 3, w0);
-    st.rd_v = 1'b1;
-    st.rd_a = addr;
-    st.rd_d = 4;
-    st.wr_v = 1'b1;
-    st.wr_a = addr;
-    st.wr_d = 5;
-    r       = int'(rd_enq_entry);
-    w       = int'(wr_enq_entry);
+    w = stage_write(addr, 5);
+    r = stage_read(addr, 4);
     step();
     expect_true(!wq_entry[w].order_ok, "new write passed the queued write");
     expect_true(!rq_entry[r].order_ok, "same-cycle read passed the write");
@@ -1225,14 +1195,11 @@ module tb_hz_req_queue;
     addr = make_addr(1, 0, 0, 16'h5, 3);
     enq_write(addr, 2, w);
     row_cmd(CMD_ACT, BANK_C, 16'h5);
-    st.c_v   = 1'b1;
-    st.c_w   = 1'b1;
-    st.c_e   = w;
+    st.c_v = 1'b1;
+    st.c_w = 1'b1;
+    st.c_e = w;
     st.c_cmd = int'(CMD_WR);
-    st.rd_v  = 1'b1;
-    st.rd_a  = addr;
-    st.rd_d  = 2;
-    r        = int'(rd_enq_entry);
+    r = stage_read(addr, 2);
     step();
     expect_true(rq_entry[r].order_ok, "read linked to the write issuing in its enqueue cycle");
     step();
@@ -1276,23 +1243,17 @@ module tb_hz_req_queue;
     // Enqueue with the open row, then in the cycle of a PRE and of an ACT
     enq_read(hit_addr, 1, other);
     expect_true(rq_entry[other].row_hit, "new entry missed the open row");
-    st.r_v    = 1'b1;
-    st.r_cmd  = int'(CMD_PRE);
+    st.r_v = 1'b1;
+    st.r_cmd = int'(CMD_PRE);
     st.r_bank = BANK_A;
-    st.rd_v   = 1'b1;
-    st.rd_a   = hit_addr;
-    st.rd_d   = 1;
-    other     = int'(rd_enq_entry);
+    other = stage_read(hit_addr, 1);
     step();
     expect_true(!rq_entry[other].row_hit && !rq_entry[hit_r].row_hit, "PRE did not close");
-    st.r_v    = 1'b1;
-    st.r_cmd  = int'(CMD_ACT);
+    st.r_v = 1'b1;
+    st.r_cmd = int'(CMD_ACT);
     st.r_bank = BANK_A;
-    st.r_row  = 16'hB;
-    st.rd_v   = 1'b1;
-    st.rd_a   = miss_addr;
-    st.rd_d   = 1;
-    other     = int'(rd_enq_entry);
+    st.r_row = 16'hB;
+    other = stage_read(miss_addr, 1);
     step();
     expect_true(rq_entry[other].row_hit, "ACT bypass missed at enqueue");
 
@@ -1341,19 +1302,12 @@ module tb_hz_req_queue;
     st.ts_v = 1'b1;
     st.ts_d = 3;
     st.ts_b = BANK_B;
-    st.wr_v = 1'b1;
-    st.wr_a = addr_b;
-    st.wr_d = 3;
-    w_x     = int'(wr_enq_entry);
+    w_x = stage_write(addr_b, 3);
     step();
     expect_true(rq_entry[r_b].throttle && wq_entry[w_x].throttle, "broadcast set missed");
 
     // Exempt write ignores sets until the clear
-    st.wr_v      = 1'b1;
-    st.wr_a      = addr_a;
-    st.wr_d      = 3;
-    st.wr_exempt = 1'b1;
-    w_y          = int'(wr_enq_entry);
+    w_y = stage_write(addr_a, 3, 1'b1);
     step();
     expect_true(!wq_entry[w_y].throttle, "exempt write throttled");
     st.exempt_clear = 1'b1;
@@ -1427,12 +1381,9 @@ module tb_hz_req_queue;
     expect_true(!rq_entry[r_a].throttle, "quota clear missed");
 
     // Outside the phase, at enqueue and as a level afterwards
-    st.off_v   = 1'b1;
+    st.off_v = 1'b1;
     st.off_idx = 0 * NUM_DOMAINS + 5;
-    st.wr_v    = 1'b1;
-    st.wr_a    = addr_a;
-    st.wr_d    = 5;
-    w_a        = int'(wr_enq_entry);
+    w_a = stage_write(addr_a, 5);
     step();
     expect_true(wq_entry[w_a].throttle, "write of an off-phase domain not throttled");
     enq_read(make_addr(0, 1, 2, 16'h7, 1), 5, r_b);
@@ -1443,14 +1394,10 @@ module tb_hz_req_queue;
     expect_true(!wq_entry[w_a].throttle && !rq_entry[r_b].throttle, "phase start missed");
 
     // Exemption covers the budget only
-    st.wr_v      = 1'b1;
-    st.wr_a      = addr_c;
-    st.wr_d      = 4;
-    st.wr_exempt = 1'b1;
-    st.qs_v      = 1'b1;
-    st.qs_d      = 4;
-    st.qs_b      = BANK_C;
-    w_a          = int'(wr_enq_entry);
+    st.qs_v = 1'b1;
+    st.qs_d = 4;
+    st.qs_b = BANK_C;
+    w_a = stage_write(addr_c, 4, 1'b1);
     step();
     expect_true(wq_entry[w_a].throttle, "exempt write escaped its quota");
     idle(2);
@@ -1550,14 +1497,8 @@ module tb_hz_req_queue;
     idle(2);
 
     // Write and read of one block entering together
-    st.wr_v = 1'b1;
-    st.wr_a = make_addr(1, 0, 0, 16'h9, 3);
-    st.wr_d = 3;
-    st.rd_v = 1'b1;
-    st.rd_a = make_addr(1, 0, 0, 16'h9, 3);
-    st.rd_d = 11;
-    w_a     = int'(wr_enq_entry);
-    r_a     = int'(rd_enq_entry);
+    w_a = stage_write(make_addr(1, 0, 0, 16'h9, 3), 3);
+    r_a = stage_read(make_addr(1, 0, 0, 16'h9, 3), 11);
     step();
     expect_true(wq_entry[w_a].throttle, "write borrowed before its dependant was taken");
     idle(1);
@@ -1642,14 +1583,8 @@ module tb_hz_req_queue;
     at_budget_m[0*NUM_BANKS+BANK_B] = 1'b1;
     at_budget_m[5*NUM_BANKS+BANK_B] = 1'b1;
     enq_read(addr_y, 0, r_h);
-    st.wr_v = 1'b1;
-    st.wr_a = addr_y;
-    st.wr_d = 5;
-    st.rd_v = 1'b1;
-    st.rd_a = addr_y;
-    st.rd_d = 6;
-    w_c     = int'(wr_enq_entry);
-    r_d     = int'(rd_enq_entry);
+    w_c = stage_write(addr_y, 5);
+    r_d = stage_read(addr_y, 6);
     step();
     expect_true(rq_entry[r_h].throttle, "read borrowed before its candidates were weighed");
     idle(1);
@@ -1688,8 +1623,8 @@ module tb_hz_req_queue;
     int               w_h;
     int               w_c;
     int               r_d;
-    addr_x = make_addr(0, 1, 2, 16'h31, 6);
-    addr_y = make_addr(1, 0, 0, 16'h32, 7);
+    addr_x                          = make_addr(0, 1, 2, 16'h31, 6);
+    addr_y                          = make_addr(1, 0, 0, 16'h32, 7);
     at_budget_m[0*NUM_BANKS+BANK_B] = 1'b1;
     off_m[2]                        = 1'b1;
 
@@ -1730,14 +1665,8 @@ module tb_hz_req_queue;
     at_budget_m[0*NUM_BANKS+BANK_C] = 1'b1;
     at_budget_m[6*NUM_BANKS+BANK_C] = 1'b1;
     enq_write(addr_y, 0, w_h);
-    st.wr_v = 1'b1;
-    st.wr_a = addr_y;
-    st.wr_d = 5;
-    st.rd_v = 1'b1;
-    st.rd_a = addr_y;
-    st.rd_d = 6;
-    w_c     = int'(wr_enq_entry);
-    r_d     = int'(rd_enq_entry);
+    w_c = stage_write(addr_y, 5);
+    r_d = stage_read(addr_y, 6);
     step();
     idle(1);
     expect_true(!wq_entry[w_h].throttle && (int'(wq_entry[w_h].charge) == 5),
@@ -1880,13 +1809,10 @@ module tb_hz_req_queue;
 
     // Set and enqueue in the boundary cycle
     st.interval = 1'b1;
-    st.ts_v     = 1'b1;
-    st.ts_d     = 6;
-    st.ts_b     = BANK_A;
-    st.rd_v     = 1'b1;
-    st.rd_a     = addr_a;
-    st.rd_d     = 6;
-    r_1         = int'(rd_enq_entry);
+    st.ts_v = 1'b1;
+    st.ts_d = 6;
+    st.ts_b = BANK_A;
+    r_1 = stage_read(addr_a, 6);
     step();
     expect_true(rq_entry[r_0].throttle && rq_entry[r_1].throttle,
                 "set in the boundary cycle lost to the clear");
@@ -1896,10 +1822,7 @@ module tb_hz_req_queue;
     // Boundary with no set, then sets one and two cycles after it
     for (int lag = 1; lag <= 2; lag++) begin
       st.interval = 1'b1;
-      st.rd_v     = 1'b1;
-      st.rd_a     = addr_a;
-      st.rd_d     = 6;
-      r_1         = int'(rd_enq_entry);
+      r_1 = stage_read(addr_a, 6);
       step();
       expect_true(!rq_entry[r_0].throttle && !rq_entry[r_1].throttle,
                   "boundary did not clear, or an enqueue took the old bit");
@@ -1909,10 +1832,7 @@ module tb_hz_req_queue;
       st.ts_v = 1'b1;
       st.ts_d = 6;
       st.ts_b = BANK_A;
-      st.rd_v = 1'b1;
-      st.rd_a = addr_a;
-      st.rd_d = 6;
-      r_2     = int'(rd_enq_entry);
+      r_2 = stage_read(addr_a, 6);
       step();
       expect_true(rq_entry[r_0].throttle && rq_entry[r_1].throttle && rq_entry[r_2].throttle,
                   $sformatf("set %0d cycles after the boundary missed", lag));
@@ -2111,11 +2031,7 @@ module tb_hz_req_queue;
         "activity: %0d cycles, %0d column commands, entry-cycles held %0d, urgent %0d, starving %0d, throttled %0d, row hit %0d, borrowing %0d",
         cycle, seen_issue, seen_held, seen_urgent, seen_starving, seen_throttle, seen_hit,
         seen_borrow);
-    if (errors == 0) begin
-      $display("PASS %s", test_name);
-    end else begin
-      $display("FAIL %s %0d errors, first at %s", test_name, errors, first_error);
-    end
+    report();
     $finish;
   end
 
