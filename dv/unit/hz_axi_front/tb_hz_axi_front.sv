@@ -288,9 +288,8 @@ module tb_hz_axi_front;
   int wr_free_q[$];
   int w_enq_left[$];
 
-  longint cycle;
-  int errors;
-  string first_error;
+  `include "tb_unit_report.svh"
+
   int stat_r_beats;
   int stat_w_beats;
   int stat_err_beats;
@@ -299,14 +298,6 @@ module tb_hz_axi_front;
   bit first_ar_seen;
   bit first_aw_seen;
   bit in_first_cycle;
-
-  function automatic void fail(string msg);
-    errors++;
-    if (errors == 1) begin
-      first_error = $sformatf("cycle %0d: %s", cycle, msg);
-      $display("ERROR %s", first_error);
-    end
-  endfunction
 
   // ===========================================================================
   // Reference arithmetic
@@ -1374,11 +1365,10 @@ module tb_hz_axi_front;
   // Main
   // ===========================================================================
   initial begin
-    string test;
-    int    seed;
+    int seed;
 
-    if (!$value$plusargs("TEST=%s", test)) begin
-      test = "t_basic";
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "t_basic";
     end
     if ($value$plusargs("SEED=%d", seed)) begin
       void'($urandom(seed));
@@ -1392,7 +1382,7 @@ module tb_hz_axi_front;
       @(posedge clk);
     end
 
-    case (test)
+    case (test_name)
       "t_basic":       t_basic();
       "t_bursts":      t_bursts();
       "t_errors":      t_errors();
@@ -1401,16 +1391,12 @@ module tb_hz_axi_front;
       "t_id_order":    t_id_order();
       "t_domain_full": t_domain_full();
       "t_long_burst":  t_long_burst();
-      default:         fail($sformatf("unknown test %s", test));
+      default:         fail($sformatf("unknown test %s", test_name));
     endcase
 
     $display("STATS %s r_beats=%0d w_beats=%0d err_w_beats=%0d long=%0d promised_aw=%0d cycles=%0d",
-             test, stat_r_beats, stat_w_beats, stat_err_beats, stat_long, stat_promised, cycle);
-    if (errors == 0) begin
-      $display("PASS %s", test);
-    end else begin
-      $display("FAIL %s %s", test, first_error);
-    end
+             test_name, stat_r_beats, stat_w_beats, stat_err_beats, stat_long, stat_promised, cycle);
+    report();
     $finish;
   end
 
