@@ -119,11 +119,10 @@ module tb_hz_sched;
   longint                        act_stop_from;
   longint                        bank_block_from  [       NUM_BANKS];
 
-  longint                        cycle;
   longint                        seq_next;
-  int                            errors;
   int                            test_errors;
-  string                         first_error;
+
+  `include "tb_unit_report.svh"
 
   // Statistics
   longint                        col_cmds;
@@ -222,16 +221,6 @@ module tb_hz_sched;
   // ===========================================================================
   // Helpers
   // ===========================================================================
-  function automatic void fail(string message);
-    errors++;
-    if (errors == 1) begin
-      first_error = $sformatf("cycle %0d: %s", cycle, message);
-    end
-    if (errors <= 10) begin
-      $display("ERROR cycle %0d: %s", cycle, message);
-    end
-  endfunction
-
   function automatic int rank_of(int bank);
     return bank / BANKS_PER_RANK;
   endfunction
@@ -1118,26 +1107,21 @@ module tb_hz_sched;
   `include "tb_hz_sched_tests.svh"
 
   initial begin
-    string test;
-    int    seed;
+    int seed;
     running     = 1'b0;
     errors      = 0;
     test_errors = 0;
     first_error = "";
-    if (!$value$plusargs("TEST=%s", test)) begin
-      test = "random_mix";
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "random_mix";
     end
     if (!$value$plusargs("SEED=%d", seed)) begin
       seed = 1;
     end
     void'($urandom(seed));
     set_defaults();
-    run_test(test);
-    if (errors == 0) begin
-      $display("PASS %s", test);
-    end else begin
-      $display("FAIL %s %0d errors, first at %s", test, errors, first_error);
-    end
+    run_test(test_name);
+    report();
     $finish;
   end
 
