@@ -93,15 +93,9 @@ module tb_hz_prac;
   // ===========================================================================
   // Scoreboard
   // ===========================================================================
-  string  test_name;
-  int     seed;
-  int     errors;
-  longint cyc;
+  `include "tb_unit_report.svh"
 
-  task automatic fail(string why);
-    errors++;
-    if (errors <= 10) $display("ERROR cycle %0d: %s", cyc, why);
-  endtask
+  int seed;
 
   // Budget model
   int     budget_count   [      PAIRS];
@@ -196,7 +190,7 @@ module tb_hz_prac;
   task automatic see_act(int d, int b);
     bud_hist_d.push_back(d);
     bud_hist_b.push_back(b);
-    bud_hist_t.push_back(cyc);
+    bud_hist_t.push_back(cycle);
     window_dom.push_front(d);
     if (window_dom.size() > 8) void'(window_dom.pop_back());
   endtask
@@ -207,7 +201,7 @@ module tb_hz_prac;
     bus_d.push_back(d);
     bus_b.push_back(b);
     bus_row.push_back(row);
-    bus_t.push_back(cyc);
+    bus_t.push_back(cycle);
   endtask
 
   task automatic apply_bus(longint upto);
@@ -231,7 +225,7 @@ module tb_hz_prac;
     if (dom_cfg[d].budget != 0 && budget_count[p] >= int'(dom_cfg[d].budget) && !budget_hit[p]) begin
       budget_hit[p] = 1'b1;
       throttle_due.push_back(p);
-      throttle_at.push_back(cyc + 2);
+      throttle_at.push_back(cycle + 2);
     end
   endtask
 
@@ -241,7 +235,7 @@ module tb_hz_prac;
       budget_count[p] = 0;
       budget_hit[p]   = 1'b0;
     end
-    while (throttle_at.size() > 0 && throttle_at[throttle_at.size()-1] > cyc) begin
+    while (throttle_at.size() > 0 && throttle_at[throttle_at.size()-1] > cycle) begin
       void'(throttle_due.pop_back());
       void'(throttle_at.pop_back());
     end
@@ -291,6 +285,19 @@ module tb_hz_prac;
   longint rfm_evt_cycles[$];
   int stall_domains[$];
 
+  // An ALERT episode charges every domain of the ACT window once
+  function automatic void start_episode();
+    ep_model = 1'b1;
+    episodes_model++;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      foreach (window_dom[i])
+      if (window_dom[i] == d) begin
+        alert_model[d]++;
+        break;
+      end
+    end
+    charged = pick_charged();
+  endfunction
 
   // Planned activations of one pair around each interval boundary
   longint plan_t[$];
@@ -349,7 +356,7 @@ module tb_hz_prac;
 
   // An ACT is legal for the stimulus when its bank had none within tRC
   function automatic bit bank_free(int b);
-    return cyc - last_act[b] >= 17;
+    return cycle - last_act[b] >= 17;
   endfunction
 
   // Grid model: cycles from each rank's next slot, counted from enable. A
@@ -445,7 +452,7 @@ module tb_hz_prac;
     // Set pulses due now, hidden by a clear of their rank
     set_exp  = 1'b0;
     set_pair = 0;
-    while (q_due_at.size() > 0 && q_due_at[0] == cyc) begin
+    while (q_due_at.size() > 0 && q_due_at[0] == cycle) begin
       set_pair        = q_due_pair[0];
       q_vis[set_pair] = 1'b1;
       set_exp         = periodic && !clear_exp[(set_pair%NUM_BANKS)/BANKS_PER_RANK];
@@ -540,7 +547,7 @@ module tb_hz_prac;
     if (q_active[r] && ctrl.periodic && q_count[p] >= q_quota[r][d] && !q_hit[p]) begin
       q_hit[p] = 1'b1;
       q_due_pair.push_back(p);
-      q_due_at.push_back(cyc + 2);
+      q_due_at.push_back(cycle + 2);
     end
   endtask
 
@@ -549,7 +556,7 @@ module tb_hz_prac;
   // ===========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
-      cyc            <= 0;
+      cycle          <= 0;
       issued0        <= '0;
       issued1        <= '0;
       interval_start <= 1'b0;
@@ -564,25 +571,25 @@ module tb_hz_prac;
         bound_now = bound_exp;
         quota_cycle();
       end
-      if (rfm_req != 0) req_cycles.push_back(cyc);
-      if (issued1.slot.valid && issued1.slot.cmd == CMD_RFMAB) rfm_cycles.push_back(cyc);
-      if (evt_episode) episode_cycles.push_back(cyc);
+      if (rfm_req != 0) req_cycles.push_back(cycle);
+      if (issued1.slot.valid && issued1.slot.cmd == CMD_RFMAB) rfm_cycles.push_back(cycle);
+      if (evt_episode) episode_cycles.push_back(cycle);
       if (evt_alert != 0) begin
-        alert_cycles.push_back(cyc);
+        alert_cycles.push_back(cycle);
         alert_masks.push_back(evt_alert);
       end
       if (act_stop) begin
-        if (stop_first < 0) stop_first = cyc;
-        stop_last = cyc;
-      end else if (stop_last >= 0 && stop_last == cyc - 1) begin
+        if (stop_first < 0) stop_first = cycle;
+        stop_last = cycle;
+      end else if (stop_last >= 0 && stop_last == cycle - 1) begin
         stop_falls++;
       end
       if (evt_stall_valid) begin
-        if (stall_first < 0) stall_first = cyc;
-        if (stall_last != cyc - 1) stall_domains.push_back(int'(evt_stall_domain));
-        stall_last = cyc;
+        if (stall_first < 0) stall_first = cycle;
+        if (stall_last != cycle - 1) stall_domains.push_back(int'(evt_stall_domain));
+        stall_last = cycle;
       end
-      if (evt_rfm_valid) rfm_evt_cycles.push_back(cyc);
+      if (evt_rfm_valid) rfm_evt_cycles.push_back(cycle);
       if (evt_alert_periodic) prd_alerts++;
       if (throttle_set_valid) begin
         int p;
@@ -593,14 +600,14 @@ module tb_hz_prac;
                "unexpected throttle for domain %0d bank %0d", throttle_set_domain, throttle_set_bank
                ));
         end else begin
-          if (throttle_at[0] != cyc) begin
-            fail($sformatf("throttle in cycle %0d, expected %0d", cyc, throttle_at[0]));
+          if (throttle_at[0] != cycle) begin
+            fail($sformatf("throttle in cycle %0d, expected %0d", cycle, throttle_at[0]));
           end
           void'(throttle_due.pop_front());
           void'(throttle_at.pop_front());
         end
       end
-      if (throttle_due.size() > 0 && cyc > throttle_at[0]) begin
+      if (throttle_due.size() > 0 && cycle > throttle_at[0]) begin
         fail("throttle missing four cycles after the activation");
         void'(throttle_due.pop_front());
         void'(throttle_at.pop_front());
@@ -623,7 +630,7 @@ module tb_hz_prac;
       if (act_stop) stall_model++;
 
       // Budget vector matches the model two cycles after the update
-      if ((mode == 0 || mode == 3) && (cyc % 97) == 0) begin
+      if ((mode == 0 || mode == 3) && (cycle % 97) == 0) begin
         for (int p = 0; p < PAIRS; p++) begin
           if (at_budget[p] != budget_hit[p] && throttle_due.size() == 0) begin
             fail($sformatf("at_budget[%0d] %0b, expected %0b", p, at_budget[p], budget_hit[p]));
@@ -654,32 +661,14 @@ module tb_hz_prac;
         if (arm_seen % 2 == 1) begin
           rfm_busy <= 2'b11;
           if (!ep_model) begin
-            ep_model = 1'b1;
-            episodes_model++;
-            for (int d = 0; d < NUM_DOMAINS; d++) begin
-              foreach (window_dom[i])
-              if (window_dom[i] == d) begin
-                alert_model[d]++;
-                break;
-              end
-            end
-            charged = pick_charged();
+            start_episode();
           end
         end else begin
           rfm_plan = 20;
         end
       end
       if (evt_alert_periodic && !ep_model) begin
-        ep_model = 1'b1;
-        episodes_model++;
-        for (int d = 0; d < NUM_DOMAINS; d++) begin
-          foreach (window_dom[i])
-          if (window_dom[i] == d) begin
-            alert_model[d]++;
-            break;
-          end
-        end
-        charged = pick_charged();
+        start_episode();
       end
 
       // Models take this cycle's boundary and bus
@@ -689,7 +678,7 @@ module tb_hz_prac;
         see_bus(0, int'(issued1.slot.trace.domain), int'(slot_bank(issued1.slot)),
                 int'(issued1.slot.row));
       end
-      while (bud_hist_t.size() > 0 && bud_hist_t[0] <= cyc - 2) begin
+      while (bud_hist_t.size() > 0 && bud_hist_t[0] <= cycle - 2) begin
         see_budget(bud_hist_d[0], bud_hist_b[0]);
         if (mode == 4) see_quota(bud_hist_d[0], bud_hist_b[0]);
         void'(bud_hist_d.pop_front());
@@ -700,7 +689,7 @@ module tb_hz_prac;
         see_bus(1, 0, int'(issued1.slot.rank), 0);
         if (ep_model) rfm_model++;
       end
-      apply_bus(cyc - 3);
+      apply_bus(cycle - 3);
 
       // Next bus cycle
       next1 = '0;
@@ -709,8 +698,8 @@ module tb_hz_prac;
         if (rfm_plan == 1) next1 = rfm_on(0);
         if (rfm_plan == 0) begin
           next1      = rfm_on(1);
-          busy_until = cyc + 60;
-          if (!hold_alert) release_at = cyc + 2;
+          busy_until = cycle + 60;
+          if (!hold_alert) release_at = cycle + 2;
         end
       end else begin
         case (mode)
@@ -718,7 +707,7 @@ module tb_hz_prac;
             // One domain per round activates all 64 banks back to back
             if (bank_free(round_bank)) begin
               next1 = act_on(round_dom, round_bank);
-              last_act[round_bank] = cyc + 1;
+              last_act[round_bank] = cycle + 1;
               round_bank++;
               if (round_bank == NUM_BANKS) begin
                 round_bank = 0;
@@ -728,11 +717,11 @@ module tb_hz_prac;
           end
           1, 5, 6: begin
             bit hammer;
-            hammer = (mode == 1) || (mode == 5 && cyc >= warm_end && !ep_model);
+            hammer = (mode == 1) || (mode == 5 && cycle >= warm_end && !ep_model);
             if (!act_stop) begin
               if (hammer && bank_free(hammer_bank) && $urandom_range(0, 3) == 0) begin
                 next1 = act_on(hammer_dom, hammer_bank, hammer_row);
-                last_act[hammer_bank] = cyc + 1;
+                last_act[hammer_bank] = cycle + 1;
                 hammer_acts++;
               end else begin
                 int b;
@@ -746,13 +735,13 @@ module tb_hz_prac;
                 if (mode == 1 && b == hammer_bank && $urandom_range(0, 7) == 0) row = hammer_row;
                 if (bank_free(b) && $urandom_range(0, (mode == 6) ? 7 : 1) == 0) begin
                   next1 = act_on(d, b, row);
-                  last_act[b] = cyc + 1;
+                  last_act[b] = cycle + 1;
                 end
               end
             end
           end
           7: begin
-            if (script_cmd.exists(cyc + 1)) next1 = script_cmd[cyc+1];
+            if (script_cmd.exists(cycle + 1)) next1 = script_cmd[cycle+1];
           end
           4: begin
             if ($urandom_range(0, 1) == 0) begin
@@ -762,15 +751,15 @@ module tb_hz_prac;
               d = q_doms[$urandom_range(0, 3)];
               if (bank_free(b)) begin
                 next1 = act_on(d, b);
-                last_act[b] = cyc + 1;
+                last_act[b] = cycle + 1;
               end
             end
           end
           3: begin
             // The planned pair first, other domains on other banks around it
-            if (plan_t.size() > 0 && plan_t[0] == cyc + 1) begin
+            if (plan_t.size() > 0 && plan_t[0] == cycle + 1) begin
               next1 = act_on(plan_d[0], plan_b[0]);
-              last_act[plan_b[0]] = cyc + 1;
+              last_act[plan_b[0]] = cycle + 1;
               void'(plan_t.pop_front());
               void'(plan_d.pop_front());
               void'(plan_b.pop_front());
@@ -782,7 +771,7 @@ module tb_hz_prac;
               d = (d >= edge_dom) ? d + 1 : d;
               if (bank_free(b) && !bank_planned(b)) begin
                 next1 = act_on(d, b);
-                last_act[b] = cyc + 1;
+                last_act[b] = cycle + 1;
               end
             end
           end
@@ -790,12 +779,12 @@ module tb_hz_prac;
           end
         endcase
       end
-      if (cyc >= busy_until && busy_until >= 0 && rfm_plan == 0) begin
+      if (cycle >= busy_until && busy_until >= 0 && rfm_plan == 0) begin
         rfm_busy <= '0;
         busy_until = -1;
-        busy_low   = cyc + 1;
+        busy_low   = cycle + 1;
       end
-      if (release_at >= 0 && cyc >= release_at) begin
+      if (release_at >= 0 && cycle >= release_at) begin
         alert_n <= 1'b1;
         release_at = -1;
       end
@@ -803,27 +792,27 @@ module tb_hz_prac;
         alert_n <= 1'b1;
         release_req = 1'b0;
       end
-      if (cyc + 1 == alert_fall_at) alert_n <= 1'b0;
-      if (ep_model && !episode_active && cyc > 20 && alert_n) ep_model = 1'b0;
+      if (cycle + 1 == alert_fall_at) alert_n <= 1'b0;
+      if (ep_model && !episode_active && cycle > 20 && alert_n) ep_model = 1'b0;
 
       // Random ALERT between episodes
       if ((mode == 1 || mode == 2) && !ep_model && !episode_active && alert_n && $urandom_range(
               0, 299
-          ) == 0 && rfm_plan == 0 && busy_until < 0 && cyc > 100) begin
+          ) == 0 && rfm_plan == 0 && busy_until < 0 && cycle > 100) begin
         alert_n <= 1'b0;
-        if (ctrl.periodic) release_at = cyc + 200;
+        if (ctrl.periodic) release_at = cycle + 200;
       end
 
       // Warm-up run: one ALERT once the hammered row has had 64 ACTs
-      if (mode == 5 && cyc >= warm_end && hammer_acts >= 64 && !ep_model && alert_n &&
+      if (mode == 5 && cycle >= warm_end && hammer_acts >= 64 && !ep_model && alert_n &&
           !episode_active && rfm_plan == 0 && busy_until < 0) begin
         alert_n <= 1'b0;
         hammer_acts = -1000000;
       end
 
       // Interval boundary, also in the same cycle as activations
-      interval_start <= (cyc + 1 == next_interval);
-      if (cyc + 1 == next_interval) begin
+      interval_start <= (cycle + 1 == next_interval);
+      if (cycle + 1 == next_interval) begin
         next_interval += interval_len + $urandom_range(0, 3);
         if (mode == 3) plan_edge(next_interval);
       end
@@ -832,8 +821,8 @@ module tb_hz_prac;
       grid_step();
       over_prev2 = over_prev1;
       over_prev1 = over_now();
-      if (enable_cycle < 0 && ctrl.enable) enable_cycle = cyc;
-      cyc <= cyc + 1;
+      if (enable_cycle < 0 && ctrl.enable) enable_cycle = cycle;
+      cycle <= cycle + 1;
     end
   end
 
@@ -859,9 +848,9 @@ module tb_hz_prac;
     bit     to_demand;
 
     to_demand = ctrl.periodic;
-    wait (cyc == 300);
+    wait (cycle == 300);
     @(negedge clk);
-    alert_fall_at = cyc + 1;
+    alert_fall_at = cycle + 1;
 
     if (to_demand) begin
       // Periodic hold, switched after the activation stop (odd seeds) or
@@ -879,7 +868,7 @@ module tb_hz_prac;
     end
     @(negedge clk);
     ctrl.periodic = !ctrl.periodic;
-    switch_cyc    = cyc;
+    switch_cyc    = cycle;
 
     if (!to_demand && hold_alert) begin
       // The scheduled RFMs of the grid release ALERT_n
@@ -889,7 +878,7 @@ module tb_hz_prac;
       release_req = 1'b1;
     end
 
-    wait (cyc == switch_cyc + 800);
+    wait (cycle == switch_cyc + 800);
     @(negedge clk);
     if (episode_active || act_stop) fail("episode still active 800 cycles after the switch");
     if (rfm_evts != 2 || prd_rfm_evts != 0) begin
@@ -949,7 +938,7 @@ module tb_hz_prac;
     alert_fall_at   = f;
 
     wait (busy_low > 0);
-    wait (cyc == busy_low + settle + 40);
+    wait (cycle == busy_low + settle + 40);
     @(negedge clk);
     if (episode_cycles.size() != 1 || episode_cycles[0] != f + 3)
       fail($sformatf("episode event at %p, expected %0d", episode_cycles, f + 3));
@@ -973,10 +962,10 @@ module tb_hz_prac;
       fail($sformatf("stall charged to %p, expected 6", stall_domains));
 
     // Both maxima cleared by the RFMs: the newest ACT of the window is charged
-    f2 = cyc + 20;
+    f2 = cycle + 20;
     alert_fall_at = f2;
     wait (rfm_cycles.size() == 4);
-    wait (cyc == rfm_cycles[3] + 200);
+    wait (cycle == rfm_cycles[3] + 200);
     @(negedge clk);
     if (alert_masks.size() != 2 || alert_masks[1] != 16'h1A4C)
       fail($sformatf("second ALERT events %p, expected 1a4c", alert_masks));
@@ -1014,12 +1003,12 @@ module tb_hz_prac;
     int     sets_before;
     p = ctrl.prd_period;
     for (int run = 0; run < 2; run++) begin
-      e = cyc;
+      e = cycle;
       sets_before = q_sets;
-      while (cyc < e + 3 * p) begin
+      while (cycle < e + 3 * p) begin
         @(negedge clk);
         for (int r = 0; r < NUM_RANKS; r++) begin
-          expect_phase(r, period_number(r, (cyc > e) ? cyc - 1 : e, e, p), 1'b1, "enable");
+          expect_phase(r, period_number(r, (cycle > e) ? cycle - 1 : e, e, p), 1'b1, "enable");
         end
       end
       if (q_sets == sets_before) fail("no pair reached its quota after enable");
@@ -1038,23 +1027,23 @@ module tb_hz_prac;
     longint e;
     longint p;
     longint at;
-    e = cyc;
+    e = cycle;
     p = ctrl.prd_period;
 
     // Periodic mode live in the start cycle of rank 0 period 2: quota rules
     // from that start on rank 0, from its next start on rank 1
-    wait (cyc == e + 2 * p);
+    wait (cycle == e + 2 * p);
     @(negedge clk);
     ctrl.periodic = 1'b1;
-    while (cyc < e + 3 * p) begin
+    while (cycle < e + 3 * p) begin
       @(negedge clk);
       expect_phase(0, 2, 1'b1, "apply at the start");
-      expect_phase(1, period_number(1, cyc - 1, e, p), cyc > e + 2 * p + p / 2, "apply at the start");
+      expect_phase(1, period_number(1, cycle - 1, e, p), cycle > e + 2 * p + p / 2, "apply at the start");
     end
     q_edge_cases++;
 
     // Demand mode ends the quota rules at once
-    wait (cyc == e + 4 * p + 50);
+    wait (cycle == e + 4 * p + 50);
     @(negedge clk);
     ctrl.periodic = 1'b0;
     @(negedge clk);
@@ -1063,18 +1052,18 @@ module tb_hz_prac;
 
     // Periodic mode live one cycle after the start of rank 0 period 6: rank 0
     // waits for period 7
-    wait (cyc == e + 6 * p + 1);
+    wait (cycle == e + 6 * p + 1);
     @(negedge clk);
     ctrl.periodic = 1'b1;
-    while (cyc < e + 7 * p + 20) begin
+    while (cycle < e + 7 * p + 20) begin
       @(negedge clk);
-      expect_phase(0, period_number(0, cyc - 1, e, p), cyc > e + 7 * p, "apply after the start");
+      expect_phase(0, period_number(0, cycle - 1, e, p), cycle > e + 7 * p, "apply after the start");
     end
     q_edge_cases++;
 
     // Over-cap flag two cycles after the setting, in both directions
     at = e + 8 * p + 37;
-    wait (cyc == at);
+    wait (cycle == at);
     @(negedge clk);
     dom_cfg[0].prd_quota = 8'(int'(ctrl.prd_act_cap) + 1);
     @(negedge clk);
@@ -1091,7 +1080,7 @@ module tb_hz_prac;
 
     // Quota change live in the start cycle of rank 0 period 9, checked by the
     // model against the counts of that period
-    wait (cyc == e + 9 * p);
+    wait (cycle == e + 9 * p);
     @(negedge clk);
     for (int d = 0; d < NUM_DOMAINS; d++) dom_cfg[d].prd_quota = 8'd2;
     q_edge_cases++;
@@ -1299,7 +1288,7 @@ module tb_hz_prac;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
-    wait (cyc == 30);
+    wait (cycle == 30);
     @(negedge clk);
     ctrl.enable = 1'b1;
 
@@ -1309,7 +1298,7 @@ module tb_hz_prac;
     end else if (mode == 4) begin
       // Live quota, phase, rotation and cap changes in mid-traffic, mode
       // changes and one disable, all at random cycles
-      while (cyc < 19000) begin
+      while (cycle < 19000) begin
         repeat ($urandom_range(300, 900)) @(posedge clk);
         @(negedge clk);
         q_cfg_changes++;
@@ -1344,7 +1333,7 @@ module tb_hz_prac;
     if (mode == 6) run_mode_switch();
     if (mode == 7) run_evt_timing();
 
-    wait (cyc == end_cycle);
+    wait (cycle == end_cycle);
     @(negedge clk);
     wait (!episode_active && rfm_plan == 0);
     repeat (20) @(posedge clk);
@@ -1401,8 +1390,7 @@ module tb_hz_prac;
 
     $display("INFO %s: throttles %0d episodes %0d stall %0d rfm %0d prd_rfm %0d", test_name,
              throttle_seen, episodes, stall_evts, rfm_evts, prd_rfm_evts);
-    if (errors == 0) $display("PASS %s", test_name);
-    else $display("FAIL %s %0d errors", test_name, errors);
+    report();
     $finish;
   end
 
