@@ -121,7 +121,8 @@ module tb_hz_refresh;
   // ===========================================================================
   // Test knobs
   // ===========================================================================
-  string test_name;
+  `include "tb_unit_report.svh"
+
   int seed;
   int run_cycles;
   bit traffic_on[NUM_RANKS];
@@ -296,6 +297,13 @@ module tb_hz_refresh;
     return rank * BANKS_PER_RANK + bg * BANKS_PER_BG + ba;
   endfunction
 
+  function automatic int random_bank(output int rank, output int bg, output int ba);
+    rank = $urandom_range(0, NUM_RANKS - 1);
+    bg   = $urandom_range(0, NUM_BG - 1);
+    ba   = $urandom_range(0, BANKS_PER_BG - 1);
+    return bank_of(rank, bg, ba);
+  endfunction
+
   function automatic longint max2(longint a, longint b);
     return (a > b) ? a : b;
   endfunction
@@ -330,8 +338,6 @@ module tb_hz_refresh;
   // ===========================================================================
   // Scoreboard state
   // ===========================================================================
-  int                     errors;
-  longint                 cyc;
   longint                 enable_cycle;
   longint                 next_tick;
   int                     ticks;
@@ -423,11 +429,6 @@ module tb_hz_refresh;
   slot_t                  maint_seen       [        $];
   longint                 maint_seen_cycle [        $];
 
-  task automatic fail(string why);
-    errors++;
-    if (errors <= 10) $display("ERROR cycle %0d: %s", cyc, why);
-  endtask
-
   function automatic slot_t make_slot(cmd_e cmd, int rank, int bg, int ba, logic [2:0] phase);
     slot_t s;
     s = '0;
@@ -493,10 +494,7 @@ module tb_hz_refresh;
       int a;
       int b;
       longint n;
-      r = $urandom_range(0, NUM_RANKS - 1);
-      g = $urandom_range(0, NUM_BG - 1);
-      a = $urandom_range(0, BANKS_PER_BG - 1);
-      b = bank_of(r, g, a);
+      b = random_bank(r, g, a);
       n = 8 * u + ROW_PHASE;
       if (!traffic_on[r] || bank_block_prev[b]) continue;
       if (!proj_model.open_b[b]) begin
@@ -544,10 +542,7 @@ module tb_hz_refresh;
       int b;
       longint n;
       cmd_e c;
-      r = $urandom_range(0, NUM_RANKS - 1);
-      g = $urandom_range(0, NUM_BG - 1);
-      a = $urandom_range(0, BANKS_PER_BG - 1);
-      b = bank_of(r, g, a);
+      b = random_bank(r, g, a);
       n = 8 * u + COL_PHASE;
       c = ($urandom_range(0, 99) < wr_percent) ? CMD_WR : CMD_RD;
       if (!traffic_on[r] || bank_block_prev[b] || col_block_prev[r] || b == stall_bank) continue;
@@ -567,7 +562,7 @@ module tb_hz_refresh;
     longint n;
     string  why;
     int     r;
-    n   = 8 * cyc + s.phase;
+    n   = 8 * cycle + s.phase;
     r   = int'(s.rank);
     why = bus_model.legal(s.cmd, r, int'(s.bg), int'(s.ba), n);
     if (why != "") fail($sformatf("%s rank %0d bg %0d ba %0d", why, r, s.bg, s.ba));
@@ -581,26 +576,26 @@ module tb_hz_refresh;
       end
       if (probe_on && s.cmd == CMD_ACT && r == 0 && int'(slot_bank(
               s
-          )) == probe_bank && cyc == probe_target) begin
-        probe_acts[(cyc<=probe_stop)?0 : 1]++;
-        if (cyc > probe_stop)
-          fail($sformatf("ACT on rank 0 %0d cycles after the stop", cyc - probe_stop));
+          )) == probe_bank && cycle == probe_target) begin
+        probe_acts[(cycle<=probe_stop)?0 : 1]++;
+        if (cycle > probe_stop)
+          fail($sformatf("ACT on rank 0 %0d cycles after the stop", cycle - probe_stop));
       end
       if (probe_pair && s.cmd == CMD_ACT && r == 0 && int'(slot_bank(
               s
-          )) == probe_bank2 && cyc == probe_target + 1) begin
-        probe_acts2[(cyc<=probe_stop)?0 : 1]++;
+          )) == probe_bank2 && cycle == probe_target + 1) begin
+        probe_acts2[(cycle<=probe_stop)?0 : 1]++;
         if (int'(s.trace.domain) != probe_dom[1]) fail("second probe ACT lost its domain");
-        if (cyc > probe_stop)
+        if (cycle > probe_stop)
           fail($sformatf("ACT of domain %0d on rank 0 %0d cycles after the stop", probe_dom[1],
-                         cyc - probe_stop));
+                         cycle - probe_stop));
       end
       if (s.cmd == CMD_ACT) begin
         int b;
         b = int'(slot_bank(s));
         cap_count[b]++;
         // Cap from x + 4, x being the first cycle of periodic mode
-        if (ctrl.periodic && periodic_prev && cyc >= periodic_from + 4 &&
+        if (ctrl.periodic && periodic_prev && cycle >= periodic_from + 4 &&
             ctrl.prd_act_cap != 0 &&
             cap_count[b] > int'(ctrl.prd_act_cap)) begin
           fail($sformatf("bank %0d activated %0d times between scheduled RFMs", b, cap_count[b]));
@@ -615,7 +610,7 @@ module tb_hz_refresh;
       for (int i = 0; i < BANKS_PER_RANK; i++) cap_count[r*BANKS_PER_RANK+i] = 0;
     end
 
-    if (cyc < QUIET) fail($sformatf("%s inside the post-reset quiet time", s.cmd.name()));
+    if (cycle < QUIET) fail($sformatf("%s inside the post-reset quiet time", s.cmd.name()));
 
     // Rows closed by maintenance before their column
     if (s.cmd == CMD_PREA || s.cmd == CMD_PRESB) begin
@@ -625,7 +620,7 @@ module tb_hz_refresh;
         if (bus_model.opened[k] && (s.cmd == CMD_PREA || i % BANKS_PER_BG == int'(s.ba))) begin
           wasted[r] = 1'b1;
           if (probe_on && r == 0 && k == probe_bank && probe_acts[0] > 0 &&
-              cyc > probe_target && cyc < probe_slot) begin
+              cycle > probe_target && cycle < probe_slot) begin
             fail($sformatf(
                  "row opened %0d cycles before the stop closed before its column",
                  probe_stop - probe_target
@@ -634,15 +629,15 @@ module tb_hz_refresh;
         end
       end
     end
-    if (probe_on && r == 0 && s.cmd == CMD_PREA && probe_slot > cyc && probe_slot < cyc + 40) begin
+    if (probe_on && r == 0 && s.cmd == CMD_PREA && probe_slot > cycle && probe_slot < cycle + 40) begin
       prea_checked++;
-      if (cyc - probe_slot != -(cyc_of(int'(timing.t_rp)) + 1)) begin
-        fail($sformatf("quiet-window PREA %0d cycles before its slot", probe_slot - cyc));
+      if (cycle - probe_slot != -(cyc_of(int'(timing.t_rp)) + 1)) begin
+        fail($sformatf("quiet-window PREA %0d cycles before its slot", probe_slot - cycle));
       end
     end
     // A demand refresh already started when the mode changed still completes
     if (prd_check && periodic_since >= 0 && ((s.cmd == CMD_RFMAB) || (s.cmd == CMD_REFAB)) &&
-        !(cyc < periodic_since + 200 && (sched_grid[r].size() == 0 || sched_grid[r][0] > cyc + 10))) begin
+        !(cycle < periodic_since + 200 && (sched_grid[r].size() == 0 || sched_grid[r][0] > cycle + 10))) begin
       check_sched(r, s.cmd == CMD_REFAB);
     end
     case (s.cmd)
@@ -650,14 +645,14 @@ module tb_hz_refresh;
       CMD_REFAB, CMD_REFSB: begin
         if (ref_end_nck[1-r] > n) fail("both ranks inside a refresh");
         // A refresh at the postponement limit goes ahead of a later episode
-        if (fall_cycle >= 0 && cyc >= fall_cycle + HOLD_FROM && owed[r] > 0 && !forced_ok(r)) begin
+        if (fall_cycle >= 0 && cycle >= fall_cycle + HOLD_FROM && owed[r] > 0 && !forced_ok(r)) begin
           fail($sformatf("refresh on rank %0d before its RFMs", r));
         end
         ref_end_nck[r] = n + ((s.cmd == CMD_REFAB) ? timing.t_rfc1 : timing.t_rfcsb);
         if (fall_cycle >= 0 && first_rfm[r] < 0 && forced_ok(r)) begin
           forced_end[r] = cyc_of(int'(ref_end_nck[r] - ROW_PHASE)) + cyc_of(int'(timing.t_rp)) + 2;
         end
-        ref_bus[r]    = cyc;
+        ref_bus[r]    = cycle;
         ref_was_ab[r] = (s.cmd == CMD_REFAB);
         ref_forced[r] = forced_ok(r);
         if (drain_check && wasted[r]) begin
@@ -685,12 +680,12 @@ module tb_hz_refresh;
         wasted[r] = 1'b0;
         rfm_total[r]++;
         last_rfm_before[r] = last_rfm[r];
-        last_rfm[r] = cyc;
+        last_rfm[r] = cycle;
         if (owed[r] > 0) owed[r]--;
         if (fall_cycle >= 0 && first_rfm[r] < 0) begin
           longint limit;
-          first_rfm[r]   = cyc;
-          first_delay[r] = int'(cyc - fall_cycle);
+          first_rfm[r]   = cycle;
+          first_delay[r] = int'(cycle - fall_cycle);
           if (fresh) begin
             limit = fall_cycle + BOUND;
             // A rank inside tRFC1 at detection is served when it ends
@@ -701,11 +696,11 @@ module tb_hz_refresh;
             end
             // A refresh past the postponement limit goes first
             if (forced_end[r] > limit) limit = forced_end[r];
-            if (cyc > limit) begin
+            if (cycle > limit) begin
               fail($sformatf(
                    "rank %0d first RFM %0d cycles after ALERT (limit %0d)",
                    r,
-                   cyc - fall_cycle,
+                   cycle - fall_cycle,
                    limit - fall_cycle
                    ));
             end
@@ -714,20 +709,20 @@ module tb_hz_refresh;
         if (followon_state == 2) begin
           followon_seen[r]++;
           // A forced refresh claimed between the episodes goes first
-          if (followon_seen[r] == 1 && cyc > followon_from &&
+          if (followon_seen[r] == 1 && cycle > followon_from &&
               !(ref_bus[r] >= last_rfm_before[r] && ref_forced[r] &&
-                cyc <= cyc_of(
+                cycle <= cyc_of(
                   int'(ref_end_nck[r] - ROW_PHASE)
               ) + cyc_of(
                   int'(timing.t_rp)
               ) + 2)) begin
-            fail($sformatf("rank %0d follow-on RFM late by %0d", r, cyc - followon_from));
+            fail($sformatf("rank %0d follow-on RFM late by %0d", r, cycle - followon_from));
           end
         end
         if (fall_cycle >= 0 && r == src_rank) begin
           src_got++;
           if (src_got == needed) begin
-            release_at = release_at_end ? cyc + cyc_of(int'(timing.t_rfm)) : cyc + 1;
+            release_at = release_at_end ? cycle + cyc_of(int'(timing.t_rfm)) : cycle + 1;
           end
         end
       end
@@ -749,17 +744,17 @@ module tb_hz_refresh;
     due = max2(sched_grid[r][0], sched_busy[r]);
     void'(sched_grid[r].pop_front());
     void'(sched_is_ref[r].pop_front());
-    if (cyc != due && !(cyc == due + 1 && sched_last[1-r] == due) && late_used < late_allowed &&
-        cyc <= due + cyc_of(
+    if (cycle != due && !(cycle == due + 1 && sched_last[1-r] == due) && late_used < late_allowed &&
+        cycle <= due + cyc_of(
             int'(timing.t_rfm)
         ) + 8) begin
       late_used++;
-    end else if (cyc != due && !(cyc == due + 1 && sched_last[1-r] == due)) begin
+    end else if (cycle != due && !(cycle == due + 1 && sched_last[1-r] == due)) begin
       fail($sformatf(
-           "rank %0d scheduled %s at %0d, grid %0d", r, is_ref ? "REFab" : "RFMab", cyc, due));
+           "rank %0d scheduled %s at %0d, grid %0d", r, is_ref ? "REFab" : "RFMab", cycle, due));
     end
-    sched_busy[r] = cyc + cyc_of(int'(is_ref ? timing.t_rfc1 : timing.t_rfm));
-    sched_last[r] = cyc;
+    sched_busy[r] = cycle + cyc_of(int'(is_ref ? timing.t_rfc1 : timing.t_rfm));
+    sched_last[r] = cycle;
     sched_seen++;
   endtask
 
@@ -777,17 +772,17 @@ module tb_hz_refresh;
       longint first;
       longint off;
       first = e + ((r == 0) ? p : h) + 3;
-      if (cyc >= first && (cyc - first) % p == 0 &&
-          periodic_since >= 0 && periodic_since <= cyc - 4 - q) begin
+      if (cycle >= first && (cycle - first) % p == 0 &&
+          periodic_since >= 0 && periodic_since <= cycle - 4 - q) begin
         for (int i = 0; i < rfm_count_num(); i++) begin
-          sched_grid[r].push_back(cyc);
+          sched_grid[r].push_back(cycle);
           sched_is_ref[r].push_back(1'b0);
         end
       end
       off = (timing.t_refi >> 3) + ((r == 0) ? 0 : (timing.t_refi >> 1)) + 4;
-      if (cyc >= e + off && (cyc - e - off) % timing.t_refi == 0 && ctrl.ref_enable &&
-          cyc - 4 > ref_enable_at + 2 && periodic_since >= 0 && periodic_since <= cyc - 4) begin
-        sched_grid[r].push_back(cyc);
+      if (cycle >= e + off && (cycle - e - off) % timing.t_refi == 0 && ctrl.ref_enable &&
+          cycle - 4 > ref_enable_at + 2 && periodic_since >= 0 && periodic_since <= cycle - 4) begin
+        sched_grid[r].push_back(cycle);
         sched_is_ref[r].push_back(1'b1);
       end
     end
@@ -808,7 +803,7 @@ module tb_hz_refresh;
     if (debt[r] > int'(ctrl.ref_postpone)) return 1'b1;
     return (debt[r] == int'(ctrl.ref_postpone)) && (ctrl.ref_postpone != 0) &&
         (force_window() > longint'(timing.t_refi)) &&
-        (next_tick - cyc + timing.t_refi <= force_window() + 2);
+        (next_tick - cycle + timing.t_refi <= force_window() + 2);
   endfunction
 
   // Episode end in the model: last tRFM over on both ranks plus the settle time
@@ -823,7 +818,7 @@ module tb_hz_refresh;
 
   task automatic drop_alert(int rank, bit is_fresh);
     alert_n <= 1'b0;
-    fall_cycle = cyc + 1;
+    fall_cycle = cycle + 1;
     fresh      = is_fresh;
     ep_live    = 1'b1;
     src_rank   = rank;
@@ -851,7 +846,7 @@ module tb_hz_refresh;
   // ===========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
-      cyc     <= 0;
+      cycle   <= 0;
       issued0 <= '0;
       issued1 <= '0;
       alert_n <= (alert_mode != 5);
@@ -867,7 +862,7 @@ module tb_hz_refresh;
       if ($test$plusargs("TRACE") && (prd_late || prd_slot != 0 || u_refresh.ref_slot_r != 0))
         $display(
             "TRACE %0d late=%0b prd_slot=%b ref_slot=%b quiet=%b/%b",
-            cyc,
+            cycle,
             prd_late,
             prd_slot,
             u_refresh.ref_slot_r,
@@ -879,7 +874,7 @@ module tb_hz_refresh;
       if ($test$plusargs("TRACE") && issued1.slot.valid && !issued1.from_queue)
         $display(
             "TRACE %0d %s r%0d ba%0d ep=%0b stop=%0b alert_n=%0b busy=%b",
-            cyc,
+            cycle,
             issued1.slot.cmd.name(),
             issued1.slot.rank,
             issued1.slot.ba,
@@ -890,30 +885,30 @@ module tb_hz_refresh;
         );
       if ($test$plusargs("TRACE") && (rfm_req != 0 || evt_episode))
         $display(
-            "TRACE %0d rfm_req=%b start=%0b ep=%0b", cyc, rfm_req, evt_episode, episode_active
+            "TRACE %0d rfm_req=%b start=%0b ep=%0b", cycle, rfm_req, evt_episode, episode_active
         );
       if (issued1.slot.valid) check_bus(issued1.slot, issued1.from_queue);
       if (issued0.slot.valid) check_bus(issued0.slot, 1'b1);
       if (issued1.slot.valid) begin
         bus_model.apply(issued1.slot.cmd, int'(issued1.slot.rank), int'(issued1.slot.bg),
-                        int'(issued1.slot.ba), 8 * cyc + issued1.slot.phase);
+                        int'(issued1.slot.ba), 8 * cycle + issued1.slot.phase);
       end
       if (issued0.slot.valid) begin
         bus_model.apply(issued0.slot.cmd, int'(issued0.slot.rank), int'(issued0.slot.bg),
-                        int'(issued0.slot.ba), 8 * cyc + issued0.slot.phase);
+                        int'(issued0.slot.ba), 8 * cycle + issued0.slot.phase);
       end
 
       // Maintenance command for the next bus cycle
       if (maint_cmd.valid) begin
         maint_seen.push_back(maint_cmd);
-        maint_seen_cycle.push_back(cyc + 1);
+        maint_seen_cycle.push_back(cycle + 1);
         if (plan_row1.valid) fail("scheduler row command collides with maintenance");
         if (maint_cmd.trace.valid) fail("maintenance command carries a trace");
         if (maint_cmd.phase != ROW_PHASE) fail("maintenance command off ROW_PHASE");
       end
 
       // Stage 1 for bus cycle u reads readiness that covers the bus up to u - 4
-      while (maint_seen.size() > 0 && maint_seen_cycle[0] + BLOCK_COVER + 1 <= cyc + 2) begin
+      while (maint_seen.size() > 0 && maint_seen_cycle[0] + BLOCK_COVER + 1 <= cycle + 2) begin
         slot_t m;
         m = maint_seen.pop_front();
         proj_model.apply(m.cmd, int'(m.rank), int'(m.bg), int'(m.ba),
@@ -921,14 +916,14 @@ module tb_hz_refresh;
       end
 
       // Stub picks for cycle + 2; a reserve now removes its row pick
-      row2 = maint_reserve ? slot_t'('0) : stub_row(cyc + 2);
+      row2 = maint_reserve ? slot_t'('0) : stub_row(cycle + 2);
       if (row2.valid)
         proj_model.apply(row2.cmd, int'(row2.rank), int'(row2.bg), int'(row2.ba),
-                         8 * (cyc + 2) + row2.phase);
-      col2 = stub_col(cyc + 2, row2);
+                         8 * (cycle + 2) + row2.phase);
+      col2 = stub_col(cycle + 2, row2);
       if (col2.valid)
         proj_model.apply(col2.cmd, int'(col2.rank), int'(col2.bg), int'(col2.ba),
-                         8 * (cyc + 2) + col2.phase);
+                         8 * (cycle + 2) + col2.phase);
 
       slot1_next = maint_cmd.valid ? maint_cmd : plan_row1;
       issued1 <= '{
@@ -946,7 +941,7 @@ module tb_hz_refresh;
       plan_row1 = row2;
       plan_col1 = col2;
 
-      compute_ready(cyc + 1);
+      compute_ready(cycle + 1);
       act_block_prev  = act_block;
       col_block_prev  = col_block;
       bank_block_prev = bank_block;
@@ -954,17 +949,17 @@ module tb_hz_refresh;
 
       // Interval grid and refresh debt
       if (ctrl.enable && enable_cycle < 0) begin
-        enable_cycle = cyc;
-        next_tick    = cyc + timing.t_refi;
+        enable_cycle = cycle;
+        next_tick    = cycle + timing.t_refi;
       end
-      if (interval_start != (enable_cycle >= 0 && cyc == next_tick)) begin
+      if (interval_start != (enable_cycle >= 0 && cycle == next_tick)) begin
         fail($sformatf("interval_start %0b, expected tick at %0d", interval_start, next_tick));
       end
       if (evt_alert_periodic) prd_alerts++;
-      if (ctrl.periodic && periodic_since < 0) periodic_since = cyc;
-      if (ctrl.periodic && !periodic_prev) periodic_from = cyc;
+      if (ctrl.periodic && periodic_since < 0) periodic_since = cycle;
+      if (ctrl.periodic && !periodic_prev) periodic_from = cycle;
       periodic_prev = ctrl.periodic;
-      if (enable_cycle >= 0 && cyc == next_tick) begin
+      if (enable_cycle >= 0 && cycle == next_tick) begin
         next_tick += timing.t_refi;
         ticks++;
         if (ticks == periodic_at_tick) switch_req = 1'b1;
@@ -986,7 +981,7 @@ module tb_hz_refresh;
       end
 
       // ALERT_n release by the source rank
-      if (release_at >= 0 && cyc + 1 >= release_at) begin
+      if (release_at >= 0 && cycle + 1 >= release_at) begin
         alert_n <= 1'b1;
         release_at = -1;
       end
@@ -1005,23 +1000,23 @@ module tb_hz_refresh;
       // The model's episode is over once the RFMs, tRFM and settle have passed
       if (ep_live && alert_n && release_at < 0 &&
           owed[0] == 0 && owed[1] == 0 &&
-          cyc > rfm_idle_cycle() + ctrl.abo_settle + 12) begin
+          cycle > rfm_idle_cycle() + ctrl.abo_settle + 12) begin
         ep_live    = 1'b0;
         fall_cycle = -1;
       end
-      if (fresh && fall_cycle >= 0 && cyc == fall_cycle + BOUND + 1 &&
+      if (fresh && fall_cycle >= 0 && cycle == fall_cycle + BOUND + 1 &&
           first_rfm[0] < 0 && first_rfm[1] < 0) begin
         fail("no RFM on the subchannel within the bound");
       end
 
       // Quiet-window probes: one ACT per rank 0 window, swept from three cycles
       // before the activation stop to three after it
-      if (probe_on && enable_cycle >= 0 && cyc > probe_slot) begin
+      if (probe_on && enable_cycle >= 0 && cycle > probe_slot) begin
         longint p;
         longint slot;
         p    = ctrl.prd_period;
         slot = enable_cycle + p + 3;
-        while (slot - ctrl.prd_quiet - 10 <= cyc) slot += p;
+        while (slot - ctrl.prd_quiet - 10 <= cycle) slot += p;
         probe_slot   = slot;
         probe_stop   = slot - ctrl.prd_quiet;
         probe_target = probe_stop + (probe_round % 7) - 3;
@@ -1032,13 +1027,13 @@ module tb_hz_refresh;
 
       // Mode changes with an episode in force
       tb_rfm_req <= '0;
-      if (switch_mode == 1 && ticks == periodic_at_tick - 1 && next_tick - cyc == 20 && !ep_live) begin
+      if (switch_mode == 1 && ticks == periodic_at_tick - 1 && next_tick - cycle == 20 && !ep_live) begin
         drop_alert(0, 1'b1);
       end
-      if (switch_mode == 2 && inject_at >= 0 && (cyc == inject_at || cyc == inject_at + 1)) begin
+      if (switch_mode == 2 && inject_at >= 0 && (cycle == inject_at || cycle == inject_at + 1)) begin
         tb_rfm_req <= '1;
-        if (cyc == inject_at) begin
-          fall_cycle = cyc + 1 - 3;
+        if (cycle == inject_at) begin
+          fall_cycle = cycle + 1 - 3;
           fresh      = 1'b1;
           ep_live    = 1'b1;
           release_at = -1;
@@ -1054,14 +1049,14 @@ module tb_hz_refresh;
       // Scenarios
       case (alert_mode)
         1: begin
-          if (!ep_live && cyc > QUIET + 200 && cyc < run_cycles - 400 && $urandom_range(
+          if (!ep_live && cycle > QUIET + 200 && cycle < run_cycles - 400 && $urandom_range(
                   0, 299
               ) == 0) begin
             drop_alert($urandom_range(0, 1), !ctrl.periodic);
           end
         end
         2, 3: begin
-          if (!ep_live && alert_delay < 0 && cyc > QUIET + 100 && cyc < run_cycles - 2000 &&
+          if (!ep_live && alert_delay < 0 && cycle > QUIET + 100 && cycle < run_cycles - 2000 &&
               issued1.slot.valid && !issued1.from_queue && issued1.slot.rank == 0 &&
               issued1.slot.cmd == (alert_sb_ref ? CMD_REFSB : CMD_REFAB) &&
               issued1.slot.ba == '0) begin
@@ -1076,13 +1071,13 @@ module tb_hz_refresh;
         end
         4: begin
           // Second ALERT in the cycle of rank 0's last RFM of a burst
-          if (!ep_live && cyc > QUIET + 300 && cyc < run_cycles - 1500 && $urandom_range(
+          if (!ep_live && cycle > QUIET + 300 && cycle < run_cycles - 1500 && $urandom_range(
                   0, 799
               ) == 0) begin
             drop_alert($urandom_range(0, 1), 1'b1);
             followon_state = 0;
           end else if (ep_live && fresh && owed[0] == 0 && first_rfm[0] >= 0 &&
-                       last_rfm[0] == cyc) begin
+                       last_rfm[0] == cycle) begin
             alert_n <= 1'b0;
             release_at     = -1;
             src_rank       = 0;
@@ -1100,13 +1095,13 @@ module tb_hz_refresh;
         end
         7: begin
           // ALERT_n held low: follow-on episodes back to back
-          if (!ep_live && cyc == QUIET + 300) drop_alert(0, 1'b1);
+          if (!ep_live && cycle == QUIET + 300) drop_alert(0, 1'b1);
         end
         6: begin
           // ALERT just before a refresh falls due
-          if (!ep_live && alert_delay < 0 && next_tick > cyc + 40 && next_tick < cyc + 80 &&
-              cyc < run_cycles - 2000) begin
-            alert_delay = int'(next_tick - cyc) - $urandom_range(0, 36);
+          if (!ep_live && alert_delay < 0 && next_tick > cycle + 40 && next_tick < cycle + 80 &&
+              cycle < run_cycles - 2000) begin
+            alert_delay = int'(next_tick - cycle) - $urandom_range(0, 36);
           end
           if (alert_delay == 0) begin
             drop_alert($urandom_range(0, 1), 1'b1);
@@ -1124,7 +1119,7 @@ module tb_hz_refresh;
         fail("activations released before the follow-on RFMs");
       end
 
-      cyc <= cyc + 1;
+      cycle <= cycle + 1;
     end
   end
 
@@ -1520,7 +1515,7 @@ module tb_hz_refresh;
     @(posedge clk);
     if (!(&act_block) || !(&col_block)) fail("blocks not held after reset");
 
-    wait (cyc == 40);
+    wait (cycle == 40);
     @(negedge clk);
     ctrl.enable = 1'b1;
     for (int r = 0; r < NUM_RANKS; r++) rank_pending[r] = traffic_on[r];
@@ -1528,8 +1523,8 @@ module tb_hz_refresh;
     // Mode changes at boundaries, with the cap count carried across them
     fork
       for (int i = 0; i < cap_flips; i++) begin
-        wait (switch_req || cyc >= run_cycles);
-        if (cyc >= run_cycles) break;
+        wait (switch_req || cycle >= run_cycles);
+        if (cycle >= run_cycles) break;
         @(negedge clk);
         switch_req    = 1'b0;
         ctrl.periodic = !ctrl.periodic;
@@ -1548,9 +1543,9 @@ module tb_hz_refresh;
       end
     join_none
 
-    wait (cyc == ref_enable_at || cyc == run_cycles);
+    wait (cycle == ref_enable_at || cycle == run_cycles);
     @(negedge clk);
-    if (cyc < run_cycles) begin
+    if (cycle < run_cycles) begin
       ctrl.ref_enable = 1'b1;
       debt_live       = 1'b1;
       for (int r = 0; r < NUM_RANKS; r++) begin
@@ -1560,11 +1555,11 @@ module tb_hz_refresh;
     end
 
     if (periodic_at_tick > 0) begin
-      wait (switch_req || cyc == run_cycles);
+      wait (switch_req || cycle == run_cycles);
       @(negedge clk);
       if (switch_mode == 2) begin
         ctrl.periodic = 1'b0;
-        inject_at     = cyc + 2;
+        inject_at     = cycle + 2;
         debt_live     = 1'b1;
         for (int r = 0; r < NUM_RANKS; r++) begin
           debt[r]    = int'(ctrl.ref_postpone);
@@ -1576,7 +1571,7 @@ module tb_hz_refresh;
       end
     end
 
-    wait (cyc == run_cycles);
+    wait (cycle == run_cycles);
     @(negedge clk);
 
     // Closing checks
@@ -1687,8 +1682,7 @@ module tb_hz_refresh;
           first_delay[1],
           late_seen
       );
-    if (errors == 0) $display("PASS %s", test_name);
-    else $display("FAIL %s %0d errors", test_name, errors);
+    report();
     $finish;
   end
 
