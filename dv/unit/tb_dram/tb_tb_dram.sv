@@ -92,9 +92,8 @@ module tb_tb_dram;
   // ===========================================================================
   // Driver state
   // ===========================================================================
-  string       test_name;
-  string       fail_reason;
-  longint      cyc;
+  `include "tb_unit_report.svh"
+
   longint      base;
   timing_cfg_t tim;
   int          rdlat;
@@ -190,50 +189,46 @@ module tb_tb_dram;
   endtask
 
   task automatic at(longint offset);
-    while (cyc < base + offset) @(cycle_done);
+    while (cycle < base + offset) @(cycle_done);
   endtask
 
   // One process owns the cycle: it clears the slots after each edge, checks the read data and
   // ALERT_n, and drives the planned DFI data for the new cycle.
   always @(posedge clk) begin
     #1;
-    cyc++;
+    cycle++;
     clear_slots();
 
     if (rddata_valid) begin
       if (rden_cycles.size() == 0) begin
         fail("read data with no rddata_en");
       end else begin
-        if (cyc - rden_cycles[0] != rdlat) begin
-          fail($sformatf("read data %0d cycles after rddata_en", cyc - rden_cycles[0]));
+        if (cycle - rden_cycles[0] != rdlat) begin
+          fail($sformatf("read data %0d cycles after rddata_en", cycle - rden_cycles[0]));
         end
         void'(rden_cycles.pop_front());
       end
       if (check_data) begin
         if (expected.size() == 0) fail("read data with no read");
-        else if (rddata !== expected[0]) fail($sformatf("read data mismatch in cycle %0d", cyc));
+        else if (rddata !== expected[0]) fail($sformatf("read data mismatch in cycle %0d", cycle));
         if (expected.size() > 0) void'(expected.pop_front());
       end
     end
-    if (alert_prev && !alert_n) fall_cycles.push_back(cyc);
-    if (!alert_prev && alert_n) rise_cycles.push_back(cyc);
+    if (alert_prev && !alert_n) fall_cycles.push_back(cycle);
+    if (!alert_prev && alert_n) rise_cycles.push_back(cycle);
     alert_prev = alert_n;
 
-    if (wr_plan_data.exists(cyc)) begin
+    if (wr_plan_data.exists(cycle)) begin
       wrdata_en   = 1'b1;
-      wrdata      = wr_plan_data[cyc];
-      wrdata_mask = wr_plan_mask[cyc];
+      wrdata      = wr_plan_data[cycle];
+      wrdata_mask = wr_plan_mask[cycle];
     end
-    if (rden_plan.exists(cyc)) begin
+    if (rden_plan.exists(cycle)) begin
       rddata_en = 1'b1;
-      rden_cycles.push_back(cyc);
+      rden_cycles.push_back(cycle);
     end
     ->cycle_done;
   end
-
-  function automatic void fail(string reason);
-    if (fail_reason == "") fail_reason = reason;
-  endfunction
 
   function automatic void apply_timing();
     u_dram.set_timing(tim);
@@ -287,7 +282,7 @@ module tb_tb_dram;
     block = block_of(rank, bg, ba, row, col);
     expected.push_back(shadow.exists(block) ? shadow[block] : tb_stim::pattern(
                        rank, bg, ba, row, col));
-    rden_plan[cyc+longint'(tim.t_rddata_en)+rden_shift] = 1'b1;
+    rden_plan[cycle+longint'(tim.t_rddata_en)+rden_shift] = 1'b1;
   endtask
 
   task automatic wr(int rank, int bg, int ba, int row, int col, burst_data_t data,
@@ -300,13 +295,29 @@ module tb_tb_dram;
     merged = shadow.exists(block) ? shadow[block] : tb_stim::pattern(rank, bg, ba, row, col);
     merged = tb_stim::merge(merged, data, mask);
     shadow[block] = merged;
-    due = cyc + longint'(tim.t_wrdata) + wr_shift;
+    due = cycle + longint'(tim.t_wrdata) + wr_shift;
     wr_plan_data[due] = data;
     wr_plan_mask[due] = mask;
   endtask
 
   task automatic wr_full(int rank, int bg, int ba, int row, int col, bit auto_pre = 1'b0);
     wr(rank, bg, ba, row, col, tb_stim::random_burst(), '0, auto_pre);
+  endtask
+
+  // Row 5 of bank 0 open on both ranks, a column command on rank 0 at cycle 8
+  // and one on rank 1 at the given cycle
+  task automatic rank_switch(bit first_write, int second_at, bit second_write);
+    apply_timing();
+    at(0);
+    act(0, 0, 0, 5);
+    at(1);
+    act(1, 0, 0, 5);
+    at(8);
+    if (first_write) wr_full(0, 0, 0, 5, 0);
+    else rd(0, 0, 0, 5, 0);
+    at(second_at);
+    if (second_write) wr_full(1, 0, 0, 5, 0);
+    else rd(1, 0, 0, 5, 0);
   endtask
 
   // ===========================================================================
@@ -320,7 +331,7 @@ module tb_tb_dram;
     if (key == "CA_overlap") rule = "CA overlap";
     if (key == "row_range") rule = "row range";
     if (key == "tRREFD_act") rule = "tRREFD";
-    base = cyc;
+    base = cycle;
     if (bad) expect_err[rule] = 1;
     case (key)
       "tRCD": begin
@@ -471,51 +482,19 @@ module tb_tb_dram;
       end
       "tRDRD_dr": begin
         tim.t_rdrd_dr = bad ? 17 : 16;
-        apply_timing();
-        at(0);
-        act(0, 0, 0, 5);
-        at(1);
-        act(1, 0, 0, 5);
-        at(8);
-        rd(0, 0, 0, 5, 0);
-        at(10);
-        rd(1, 0, 0, 5, 0);
+        rank_switch(1'b0, 10, 1'b0);
       end
       "tWRWR_dr": begin
         tim.t_wrwr_dr = bad ? 17 : 16;
-        apply_timing();
-        at(0);
-        act(0, 0, 0, 5);
-        at(1);
-        act(1, 0, 0, 5);
-        at(8);
-        wr_full(0, 0, 0, 5, 0);
-        at(10);
-        wr_full(1, 0, 0, 5, 0);
+        rank_switch(1'b1, 10, 1'b1);
       end
       "tRDWR_dr": begin
         tim.t_rdwr_dr = bad ? 17 : 16;
-        apply_timing();
-        at(0);
-        act(0, 0, 0, 5);
-        at(1);
-        act(1, 0, 0, 5);
-        at(8);
-        rd(0, 0, 0, 5, 0);
-        at(10);
-        wr_full(1, 0, 0, 5, 0);
+        rank_switch(1'b0, 10, 1'b1);
       end
       "tWRRD_dr": begin
         tim.t_wrrd_dr = bad ? 9 : 8;
-        apply_timing();
-        at(0);
-        act(0, 0, 0, 5);
-        at(1);
-        act(1, 0, 0, 5);
-        at(8);
-        wr_full(0, 0, 0, 5, 0);
-        at(9);
-        rd(1, 0, 0, 5, 0);
+        rank_switch(1'b1, 9, 1'b0);
       end
       "tRFC1": begin
         tim.t_rfc1 = bad ? 833 : 832;
@@ -617,15 +596,7 @@ module tb_tb_dram;
       "tRTRS": begin
         tim.t_rdrd_dr = 8;
         tim.t_rtrs    = bad ? 2 : 0;
-        apply_timing();
-        at(0);
-        act(0, 0, 0, 5);
-        at(1);
-        act(1, 0, 0, 5);
-        at(8);
-        rd(0, 0, 0, 5, 0);
-        at(9);
-        rd(1, 0, 0, 5, 0);
+        rank_switch(1'b0, 9, 1'b0);
       end
       "PREA": begin
         expect_err.delete();
@@ -675,7 +646,7 @@ module tb_tb_dram;
         at(7);
         if (bad) drive(1, CMD_RD, 0, 0, 0, 5, 0, ROW_PHASE, 1'b1);
         else drive(0, CMD_RD, 0, 0, 0, 5, 0, COL_PHASE, 1'b1);
-        rden_plan[cyc+longint'(tim.t_rddata_en)] = 1'b1;
+        rden_plan[cycle+longint'(tim.t_rddata_en)] = 1'b1;
         expected.push_back(tb_stim::pattern(0, 0, 0, 5, 0));
       end
       "trace": begin
@@ -704,7 +675,7 @@ module tb_tb_dram;
   // Bank state tests
   // ===========================================================================
   task automatic state_test(string name);
-    base = cyc;
+    base = cycle;
     expect_err["bank state"] = 1;
     case (name)
       "state_act_open": begin
@@ -754,7 +725,7 @@ module tb_tb_dram;
   // Every command type at the default timing, with streams at tCCD_S on both ranks
   task automatic legal_mix();
     int slots[8];
-    base  = cyc;
+    base  = cycle;
     slots = '{0, 1, 2, 3, 5, 6, 7, 8};
 
     // Open bank 0 of every bank group on rank 0, then rank 1
@@ -786,7 +757,7 @@ module tb_tb_dram;
     rd(0, 0, 0, 100, 64);
     at(142);
     act(1, 0, 1, 300);
-    base = cyc;
+    base = cycle;
     at(10);
     wr_full(1, 0, 1, 300, 0);
     at(12);
@@ -859,20 +830,20 @@ module tb_tb_dram;
       write    = $urandom_range(1, 0);
       bank     = bank_of(rank, bg, ba);
 
-      base     = cyc;
+      base     = cycle;
       if (open[bank] && open_row[bank] != row) begin
         pre(rank, bg, ba);
         open[bank] = 0;
         at(SAFE_GAP);
       end
-      base = cyc;
+      base = cycle;
       if (!open[bank]) begin
         act(rank, bg, ba, row);
         open[bank]     = 1;
         open_row[bank] = row;
         at(SAFE_GAP);
       end
-      base = cyc;
+      base = cycle;
       if (write) begin
         if ($urandom_range(1, 0)) wr_full(rank, bg, ba, row, col, auto_pre);
         else
@@ -888,7 +859,7 @@ module tb_tb_dram;
       since_ref++;
       if (since_ref == 40) begin
         since_ref = 0;
-        base = cyc;
+        base = cycle;
         maint(CMD_PREA, 0);
         at(1);
         maint(CMD_PREA, 1);
@@ -900,7 +871,7 @@ module tb_tb_dram;
         foreach (open[b]) open[b] = 0;
       end
     end
-    base = cyc;
+    base = cycle;
     at(DRAIN_CYCLES);
   endtask
 
@@ -909,7 +880,7 @@ module tb_tb_dram;
   // ===========================================================================
   task automatic data_test();
     burst_mask_t mask;
-    base = cyc;
+    base = cycle;
     at(0);
     act(0, 1, 2, 77);
     at(1);
@@ -951,7 +922,7 @@ module tb_tb_dram;
   // Hammer one row with ACT and PRE at tRC, returning at the cycle of the last ACT
   task automatic hammer(int rank, int bg, int ba, int row, int count);
     for (int i = 0; i < count; i++) begin
-      base = cyc;
+      base = cycle;
       act(rank, bg, ba, row);
       at(12);
       pre(rank, bg, ba);
@@ -990,8 +961,8 @@ module tb_tb_dram;
     // Counts up to the threshold leave ALERT_n high
     hammer(0, 2, 1, 40, threshold - 1);
     if (fall_cycles.size() != 0) fail("ALERT_n fell below the threshold");
-    base = cyc;
-    last_act = cyc;
+    base = cycle;
+    last_act = cycle;
     act(0, 2, 1, 40);
     at(1);
     at(2);
@@ -1069,9 +1040,9 @@ module tb_tb_dram;
     end
     hammer(0, 5, 0, 10, 1);
     check_falls(1);
-    base = cyc;
+    base = cycle;
     maint(CMD_RFMAB, 0);
-    rfm_cycle = cyc;
+    rfm_cycle = cycle;
     at(1);
     maint(CMD_RFMAB, 1);
     at(124);
@@ -1085,7 +1056,7 @@ module tb_tb_dram;
     hammer(0, 5, 0, 11, 1);
     if (fall_cycles.size() != 2) fail("ALERT_n did not fall after the ABO delay");
     if (u_dram.max_row_count() != 66) fail("peak row count differs");
-    base = cyc;
+    base = cycle;
     maint(CMD_RFMAB, 0);
     at(1);
     maint(CMD_RFMAB, 1);
@@ -1107,8 +1078,8 @@ module tb_tb_dram;
 
     late = name.len() > 5 && name.substr(name.len() - 5, name.len() - 1) == "_late";
     hammer(0, 2, 1, 40, 63);
-    base = cyc;
-    ref_cycle = cyc;
+    base = cycle;
+    ref_cycle = cycle;
     if (name.substr(0, 15) == "alert_rank_refab" || name == "alert_rank_both") maint(CMD_REFAB, 1);
     if (name.substr(0, 12) == "alert_rank_sb") maint(CMD_REFSB, 1, 1);
     at(2);
@@ -1124,7 +1095,7 @@ module tb_tb_dram;
     if (name.substr(0, 16) == "alert_rank_forced" || name == "alert_rank_two_refab") begin
       at(ALERT_DETECT + 3);
       maint(CMD_REFAB, 1);
-      last_ref = cyc;
+      last_ref = cycle;
     end
 
     at(14);
@@ -1134,7 +1105,7 @@ module tb_tb_dram;
       // Rank 0 refreshes after fall + 5 while rank 1's REFab is in progress, so only rank 1
       // is extended and no RFMab reaches the subchannel by fall + 63
       maint(CMD_REFAB, 0);
-      last_ref = cyc;
+      last_ref = cycle;
       base = ref_cycle;
       at(REFAB_CYCLES + REFAB_EXEMPT);
       maint(CMD_RFMAB, 1);
@@ -1151,11 +1122,11 @@ module tb_tb_dram;
       maint(CMD_REFSB, 1, 2);
       at(27);
       maint(CMD_REFSB, 1, 3);
-      last_ref = cyc;
+      last_ref = cycle;
       if (name == "alert_rank_sb_extra") begin
         at(30);
         maint(CMD_REFSB, 1, 0);
-        last_ref = cyc;
+        last_ref = cycle;
         late = 1;
       end
     end
@@ -1163,7 +1134,7 @@ module tb_tb_dram;
       base = last_ref;
       at(REFAB_CYCLES);
       maint(CMD_REFAB, 1);
-      last_ref = cyc;
+      last_ref = cycle;
       late = 1;
     end
 
@@ -1194,7 +1165,7 @@ module tb_tb_dram;
   task automatic reset_test();
     hammer(0, 2, 1, 40, 64);
     check_falls(1);
-    base = cyc;
+    base = cycle;
     act(1, 3, 0, 9);
     at(2);
     rst_n = 1'b0;
@@ -1217,7 +1188,7 @@ module tb_tb_dram;
     tim.t_refi = (name == "refresh_pullin") ? 16'd10000 : 16'd200;
     apply_timing();
     u_dram.set_refresh_check(1'b1, 4, 4, name == "refresh_sb_ok");
-    base = cyc;
+    base = cycle;
     case (name)
       "refresh_ok": begin
         for (int i = 0; i < 10; i++) begin
@@ -1267,7 +1238,7 @@ module tb_tb_dram;
   // DFI timing faults
   // ===========================================================================
   task automatic dfi_test(string name);
-    base = cyc;
+    base = cycle;
     check_data = 0;
     at(0);
     act(0, 0, 0, 5);
@@ -1316,8 +1287,7 @@ module tb_tb_dram;
     end
     if (check_data && expected.size() != 0)
       fail($sformatf("%0d reads not returned", expected.size()));
-    if (fail_reason == "") $display("PASS %s", test_name);
-    else $display("FAIL %s %s", test_name, fail_reason);
+    report();
   endfunction
 
   initial begin
@@ -1327,14 +1297,13 @@ module tb_tb_dram;
     if (!$value$plusargs("PHY_RDLAT=%d", rdlat)) rdlat = DEFAULT_PHY_RDLAT;
     void'($urandom(seed));
 
-    fail_reason = "";
-    cyc         = 0;
-    base        = 0;
-    wr_shift    = 0;
-    rden_shift  = 0;
-    check_data  = 1;
-    alert_prev  = 1'b1;
-    tim         = TIMING_RESET;
+    cycle      = 0;
+    base       = 0;
+    wr_shift   = 0;
+    rden_shift = 0;
+    check_data = 1;
+    alert_prev = 1'b1;
+    tim        = TIMING_RESET;
     apply_timing();
     clear_slots();
 
@@ -1380,7 +1349,7 @@ module tb_tb_dram;
     end
 
     verdict();
-    if (fail_reason != "" || $test$plusargs("REPORT")) u_dram.report();
+    if (errors != 0 || $test$plusargs("REPORT")) u_dram.report();
     $finish;
   end
 
