@@ -11,7 +11,6 @@ module tb_hz_bank_timing;
   // Settings
   // ===========================================================================
   localparam int RESET_CYCLES = 4;
-  localparam int MAX_REPORTS = 10;
   localparam int LOOKAHEAD = SCHED_LOOKAHEAD;
 
   typedef enum int {
@@ -76,12 +75,10 @@ module tb_hz_bank_timing;
   // ===========================================================================
   // Test state
   // ===========================================================================
+  `include "tb_unit_report.svh"
+
   bank_timing_ref model;
-  string          test_name;
   int unsigned    seed;
-  int             errors;
-  int             reports;
-  longint         cycle;
   mode_e          mode;
   int             illegal_percent;
   int             hot_percent;
@@ -250,12 +247,7 @@ module tb_hz_bank_timing;
   // Comparison
   // ===========================================================================
   task automatic report_bit(string name, int index, bit expected, bit seen);
-    errors++;
-    if (reports < MAX_REPORTS) begin
-      reports++;
-      $display("MISMATCH cycle %0d %s[%0d] expected %0b seen %0b", cycle, name, index, expected,
-               seen);
-    end
+    fail($sformatf("%s[%0d] expected %0b seen %0b", name, index, expected, seen));
   endtask
 
   task automatic count_bits(int kind, logic [NUM_BANKS-1:0] bits, int width);
@@ -509,6 +501,12 @@ module tb_hz_bank_timing;
     end
   endtask
 
+  task automatic expect_ready(check_e kind, int index, longint first, longint ready,
+                              longint last);
+    expect_range(kind, index, first, ready - 1, 1'b0);
+    expect_range(kind, index, ready, last, 1'b1);
+  endtask
+
   // Maintenance right behind ACT, WR, RD and RDA to its banks (default timing)
   task automatic build_r1();
     // ACT at 10 (nCK 84): tRAS holds PREA to cycle 22, seen from 19
@@ -521,56 +519,43 @@ module tb_hz_bank_timing;
 
     // WR at 17 (nCK 136, first after tRCD): PRE at nCK 272 or later, cycle 34
     at(17, CMD_WR, 0);
-    expect_range(CHK_WR, 0, 11, 13, 1'b0);
-    expect_range(CHK_WR, 0, 14, 14, 1'b1);
-    expect_range(CHK_PREA, 0, 11, 30, 1'b0);
-    expect_range(CHK_PREA, 0, 31, 33, 1'b1);
-    expect_range(CHK_PRESB, 0, 11, 30, 1'b0);
-    expect_range(CHK_PRESB, 0, 31, 33, 1'b1);
+    expect_ready(CHK_WR, 0, 11, 14, 14);
+    expect_ready(CHK_PREA, 0, 11, 31, 33);
+    expect_ready(CHK_PRESB, 0, 11, 31, 33);
 
     // PREA at 34 (nCK 276): REFab at nCK 321 or later, cycle 40
     at(34, CMD_PREA, 0);
-    expect_range(CHK_REFAB, 0, 35, 36, 1'b0);
-    expect_range(CHK_REFAB, 0, 37, 40, 1'b1);
+    expect_ready(CHK_REFAB, 0, 35, 37, 40);
     expect_range(CHK_REFSB, 0, 37, 40, 1'b1);
     expect_range(CHK_REFSB, 0, 41, 140, 1'b0);
     expect_range(CHK_PRESB, 1, 41, 140, 1'b0);
 
     // REFab at 40 (nCK 324): rank 0 blocked to nCK 1150, cycle 144
     at(40, CMD_REFAB, 0);
-    expect_range(CHK_ACT, 0, 41, 140, 1'b0);
-    expect_range(CHK_ACT, 0, 141, 141, 1'b1);
-    expect_range(CHK_PREA, 0, 41, 140, 1'b0);
-    expect_range(CHK_PREA, 0, 141, 141, 1'b1);
+    expect_ready(CHK_ACT, 0, 41, 141, 141);
+    expect_ready(CHK_PREA, 0, 41, 141, 141);
     expect_range(CHK_ACT, 32, 0, 150, 1'b1);
 
     // ACT at 150 (nCK 1204), RDA at 157: implicit precharge at nCK 1294,
     // REFsb and ACT at nCK 1339 or later, cycle 167
     at(150, CMD_ACT, 5);
     at(157, CMD_RDA, 5);
-    expect_range(CHK_REFSB, 5, 151, 163, 1'b0);
-    expect_range(CHK_REFSB, 5, 164, 164, 1'b1);
-    expect_range(CHK_ACT, 5, 151, 163, 1'b0);
-    expect_range(CHK_ACT, 5, 164, 164, 1'b1);
+    expect_ready(CHK_REFSB, 5, 151, 164, 164);
+    expect_ready(CHK_ACT, 5, 151, 164, 164);
 
     // REFsb of set 1 at 167 (nCK 1340): set 1 blocked to nCK 1704, cycle 213
     at(167, CMD_REFSB, 5);
-    expect_range(CHK_ACT, 1, 168, 209, 1'b0);
-    expect_range(CHK_ACT, 1, 210, 210, 1'b1);
-    expect_range(CHK_REFAB, 0, 168, 209, 1'b0);
-    expect_range(CHK_REFAB, 0, 210, 210, 1'b1);
+    expect_ready(CHK_ACT, 1, 168, 210, 210);
+    expect_ready(CHK_REFAB, 0, 168, 210, 210);
     expect_range(CHK_ACT, 0, 168, 220, 1'b1);
 
     // ACT at 220 and RD at 227 on bank 8 (set 0): tRAS wins over tRTP
     // (nCK 1764 + 90 = 1854), PREsb of set 0 at cycle 232, seen from 229
     at(220, CMD_ACT, 8);
     at(227, CMD_RD, 8);
-    expect_range(CHK_RD, 8, 221, 223, 1'b0);
-    expect_range(CHK_RD, 8, 224, 224, 1'b1);
-    expect_range(CHK_PRESB, 0, 221, 228, 1'b0);
-    expect_range(CHK_PRESB, 0, 229, 229, 1'b1);
-    expect_range(CHK_PRE, 8, 226, 228, 1'b0);
-    expect_range(CHK_PRE, 8, 229, 229, 1'b1);
+    expect_ready(CHK_RD, 8, 221, 224, 224);
+    expect_ready(CHK_PRESB, 0, 221, 229, 229);
+    expect_ready(CHK_PRE, 8, 226, 229, 229);
   endtask
 
   // Four ACTs one cycle apart at tFAW = 40 nCK. The first is at nCK 20, so the
@@ -593,27 +578,21 @@ module tb_hz_bank_timing;
 
     // RD r0 at 20: RD r1 at nCK 194 or later (cycle 25), WR r1 at 201 (cycle 26)
     at(20, CMD_RD, 0);
-    expect_range(CHK_RD, 32, 21, 21, 1'b0);
-    expect_range(CHK_RD, 32, 22, 24, 1'b1);
-    expect_range(CHK_WR, 32, 21, 22, 1'b0);
-    expect_range(CHK_WR, 32, 23, 24, 1'b1);
+    expect_ready(CHK_RD, 32, 21, 22, 24);
+    expect_ready(CHK_WR, 32, 21, 23, 24);
 
     // RD r1 at 25: RD r0 back at cycle 30
     at(25, CMD_RD, 32);
-    expect_range(CHK_RD, 0, 26, 26, 1'b0);
-    expect_range(CHK_RD, 0, 27, 28, 1'b1);
+    expect_ready(CHK_RD, 0, 26, 27, 28);
 
     // WR r0 at 40: RD r1 at nCK 370 or later (cycle 47), WR r1 at 353 (cycle 45)
     at(40, CMD_WR, 4);
-    expect_range(CHK_RD, 36, 41, 43, 1'b0);
-    expect_range(CHK_RD, 36, 44, 46, 1'b1);
-    expect_range(CHK_WR, 36, 41, 41, 1'b0);
-    expect_range(CHK_WR, 36, 42, 46, 1'b1);
+    expect_ready(CHK_RD, 36, 41, 44, 46);
+    expect_ready(CHK_WR, 36, 41, 42, 46);
 
     // WR r1 at 47 right after the window
     at(47, CMD_WR, 36);
-    expect_range(CHK_WR, 4, 48, 48, 1'b0);
-    expect_range(CHK_WR, 4, 49, 50, 1'b1);
+    expect_ready(CHK_WR, 4, 48, 49, 50);
   endtask
 
   function automatic timing_cfg_t stretched_timing();
@@ -629,50 +608,33 @@ module tb_hz_bank_timing;
   // ===========================================================================
   // Tests
   // ===========================================================================
+  task automatic run_legal(timing_cfg_t t, int cycles);
+    mode = MODE_LEGAL;
+    start(t);
+    run_cycles(cycles);
+  endtask
+
+  // The DUT's own bus checks are off, as the illegal commands would stop the run
+  task automatic run_mixed(timing_cfg_t t, int percent, int cycles);
+    $assertoff;
+    mode            = MODE_MIXED;
+    illegal_percent = percent;
+    start(t);
+    run_cycles(cycles);
+  endtask
+
   task automatic run_test();
     illegal_percent = 0;
     hot_percent     = 60;
     alternate_rank  = 0;
     case (test_name)
-      "legal_default": begin
-        mode = MODE_LEGAL;
-        start(TIMING_RESET);
-        run_cycles(20000);
-      end
-      "legal_random_timing": begin
-        mode = MODE_LEGAL;
-        start(random_timing(10));
-        run_cycles(15000);
-      end
-      "legal_small_timing": begin
-        mode = MODE_LEGAL;
-        start(random_timing(3));
-        run_cycles(15000);
-      end
-      "legal_mid_timing": begin
-        mode = MODE_LEGAL;
-        start(random_timing(6));
-        run_cycles(15000);
-      end
-      "legal_max_timing": begin
-        mode = MODE_LEGAL;
-        start(max_timing());
-        run_cycles(8000);
-      end
-      "mixed_default": begin
-        $assertoff;
-        mode            = MODE_MIXED;
-        illegal_percent = 20;
-        start(TIMING_RESET);
-        run_cycles(15000);
-      end
-      "mixed_random_timing": begin
-        $assertoff;
-        mode            = MODE_MIXED;
-        illegal_percent = 25;
-        start(random_timing(8));
-        run_cycles(15000);
-      end
+      "legal_default": run_legal(TIMING_RESET, 20000);
+      "legal_random_timing": run_legal(random_timing(10), 15000);
+      "legal_small_timing": run_legal(random_timing(3), 15000);
+      "legal_mid_timing": run_legal(random_timing(6), 15000);
+      "legal_max_timing": run_legal(max_timing(), 8000);
+      "mixed_default": run_mixed(TIMING_RESET, 20, 15000);
+      "mixed_random_timing": run_mixed(random_timing(8), 25, 15000);
       "r1_maint": begin
         mode = MODE_SCRIPT;
         build_r1();
@@ -733,7 +695,6 @@ module tb_hz_bank_timing;
 
   initial begin
     errors        = 0;
-    reports       = 0;
     illegal_count = 0;
     foreach (cmd_count[i]) cmd_count[i] = 0;
     foreach (ready_ones[i]) begin
@@ -762,11 +723,7 @@ module tb_hz_bank_timing;
     $display("STATS ready ones/zeros prea %0d/%0d refab %0d/%0d refsb %0d/%0d presb %0d/%0d",
              ready_ones[4], ready_zeros[4], ready_ones[5], ready_zeros[5], ready_ones[6],
              ready_zeros[6], ready_ones[7], ready_zeros[7]);
-    if (errors == 0) begin
-      $display("PASS %s", test_name);
-    end else begin
-      $display("FAIL %s %0d mismatches, first at cycle shown above", test_name, errors);
-    end
+    report();
     $finish;
   end
 
