@@ -83,14 +83,18 @@ endtask
 // ===========================================================================
 // Order inside a class
 // ===========================================================================
-task automatic test_oldest_first();
-  int order[8];
-  ctrl.enable = 1'b0;
-  start();
+function automatic void shuffled_groups(ref int order[8]);
   for (int g = 0; g < NUM_BG; g++) begin
     order[g] = g;
   end
   order.shuffle();
+endfunction
+
+task automatic test_oldest_first();
+  int order[8];
+  ctrl.enable = 1'b0;
+  start();
+  shuffled_groups(order);
   for (int g = 0; g < NUM_BG; g++) begin
     preload_open(bank_index(0, g, 0), 1);
   end
@@ -112,10 +116,7 @@ task automatic test_act_oldest();
   int order[8];
   ctrl.enable = 1'b0;
   start();
-  for (int g = 0; g < NUM_BG; g++) begin
-    order[g] = g;
-  end
-  order.shuffle();
+  shuffled_groups(order);
   for (int n = 0; n < NUM_BG; n++) begin
     push(1'b0, 0, bank_index(0, order[n], 2), 3, n, 1'b0);
   end
@@ -293,10 +294,7 @@ task automatic test_dir_high();
   wait_mode(1'b1, 200, waited);
   check(write_mode, "no write mode at the high watermark");
   wait_mode(1'b0, 600, waited);
-  write_count = 0;
-  for (int k = RQ_DEPTH; k < NUM_ENTRIES; k++) begin
-    write_count += int'(ent[k].valid && ent[k].pending);
-  end
+  write_count = pending_writes();
   check(!write_mode, "write mode kept after draining");
   check(write_count <= int'(ctrl.wq_low), $sformatf("read mode with %0d writes", write_count));
   drain(2000);
@@ -347,42 +345,19 @@ task automatic test_dir_cap();
   drain(2000);
 endtask
 
-// Six writes sit below a cap of 32 until the cap drops to 8, so every one of
-// them is queued when the turn starts
-task automatic test_dir_cap_turn();
-  int waited;
-  int left;
-  dom_cfg[1].wr_cap = 6'd32;
-  read_backlog();
-  start();
-  run_cycles(50);
-  for (int n = 0; n < 6; n++) begin
-    push(1'b1, 1, bank_index(1, n, 1), 9, n, 1'b0);
-  end
-  wait_fifo();
-  run_cycles(50);
-  check(!write_mode, "write mode below the cap");
-  dom_cfg[1].wr_cap = 6'd8;
-  wait_mode(1'b1, 40, waited);
-  check(write_mode, "no write mode for a domain at its write cap");
-  wait_mode(1'b0, 400, waited);
-  check(!write_mode, "write mode kept after the turn");
-  run_cycles(2);
-  left = 0;
+function automatic int pending_writes();
+  int count;
+  count = 0;
   for (int k = RQ_DEPTH; k < NUM_ENTRIES; k++) begin
-    left += int'(ent[k].valid && ent[k].pending);
+    count += int'(ent[k].valid && ent[k].pending);
   end
-  check(left == 0, $sformatf("read mode with %0d writes of the capped domain left", left));
-  check(mode_flips == 2, $sformatf("%0d direction changes for one turn", mode_flips));
-  drain(2000);
-endtask
+  return count;
+endfunction
 
-task automatic test_dir_cap_share();
-  int     waited;
-  int     turn;
-  longint turn_end;
-  longint gap;
-  dom_cfg[0].weight = 8'd30;
+// Six writes sit below a cap of 32 until the cap drops to 8, so every one of
+// them is queued when the turn starts. The turn's length in cycles is returned.
+task automatic run_cap_turn(output int turn);
+  int waited;
   dom_cfg[1].wr_cap = 6'd32;
   read_backlog();
   start();
@@ -398,6 +373,26 @@ task automatic test_dir_cap_share();
   check(write_mode, "no write mode for a domain at its write cap");
   wait_mode(1'b0, 400, turn);
   check(!write_mode, "write mode kept after the turn");
+endtask
+
+task automatic test_dir_cap_turn();
+  int turn;
+  int left;
+  run_cap_turn(turn);
+  run_cycles(2);
+  left = pending_writes();
+  check(left == 0, $sformatf("read mode with %0d writes of the capped domain left", left));
+  check(mode_flips == 2, $sformatf("%0d direction changes for one turn", mode_flips));
+  drain(2000);
+endtask
+
+task automatic test_dir_cap_share();
+  int     waited;
+  int     turn;
+  longint turn_end;
+  longint gap;
+  dom_cfg[0].weight = 8'd30;
+  run_cap_turn(turn);
   turn_end = cycle;
 
   // Refill to the cap at once
