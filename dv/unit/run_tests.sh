@@ -25,6 +25,11 @@ if [ -z "$runs" ]; then
   echo "FAIL ${unit}_list no runs in $list" >> "$results"
   exit 1
 fi
+repeated=$(echo "$runs" | awk '{print $1, $2}' | sort | uniq -d | tr '\n' ' ')
+if [ -n "$repeated" ]; then
+  echo "FAIL ${unit}_list repeated runs in $list: $repeated" >> "$results"
+  exit 1
+fi
 
 run_one() {
   local test=$1 seed=$2
