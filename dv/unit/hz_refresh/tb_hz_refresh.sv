@@ -443,6 +443,19 @@ module tb_hz_refresh;
     return s;
   endfunction
 
+  // Probe ACTs go to rank 0 and carry the probe's own domain
+  function automatic bit probe_act_ok(int b, longint u);
+    return !act_block_prev[0] && !act_stop_prev && !bank_block_prev[b] &&
+        (proj_model.legal(CMD_ACT, 0, b / BANKS_PER_BG, b % BANKS_PER_BG, 8 * u + ROW_PHASE) == "");
+  endfunction
+
+  function automatic slot_t probe_act(int b, int domain);
+    slot_t s;
+    s = make_slot(CMD_ACT, 0, b / BANKS_PER_BG, b % BANKS_PER_BG, ROW_PHASE);
+    s.trace.domain = domain_t'(domain);
+    return s;
+  endfunction
+
   // Row command for bus cycle u, decided with the blocks stage 1 saw in u - 3
   function automatic slot_t stub_row(longint u);
     slot_t s;
@@ -452,15 +465,11 @@ module tb_hz_refresh;
       for (int k = 0; k < BANKS_PER_RANK; k++) begin
         int b;
         b = (probe_next + k) % BANKS_PER_RANK;
-        if (!act_block_prev[0] && !act_stop_prev && !bank_block_prev[b] && (proj_model.legal(
-                CMD_ACT, 0, b / BANKS_PER_BG, b % BANKS_PER_BG, 8 * u + ROW_PHASE
-            ) == "")) begin
+        if (probe_act_ok(b, u)) begin
           probe_next = b + 1;
           probe_bank = b;
           last_probe_at = u;
-          s = make_slot(CMD_ACT, 0, b / BANKS_PER_BG, b % BANKS_PER_BG, ROW_PHASE);
-          s.trace.domain = domain_t'(probe_dom[0]);
-          return s;
+          return probe_act(b, probe_dom[0]);
         end
       end
       if (probe_pair && act_block_prev[0] && u <= probe_stop) begin
@@ -478,13 +487,9 @@ module tb_hz_refresh;
         int b;
         b = (probe_next + 3 * BANKS_PER_BG + k) % BANKS_PER_RANK;
         if (b / BANKS_PER_BG == probe_bank / BANKS_PER_BG) continue;
-        if (!act_block_prev[0] && !act_stop_prev && !bank_block_prev[b] && (proj_model.legal(
-                CMD_ACT, 0, b / BANKS_PER_BG, b % BANKS_PER_BG, 8 * u + ROW_PHASE
-            ) == "")) begin
+        if (probe_act_ok(b, u)) begin
           probe_bank2 = b;
-          s = make_slot(CMD_ACT, 0, b / BANKS_PER_BG, b % BANKS_PER_BG, ROW_PHASE);
-          s.trace.domain = domain_t'(probe_dom[1]);
-          return s;
+          return probe_act(b, probe_dom[1]);
         end
       end
     end
