@@ -304,12 +304,17 @@ module tb_tb_dram;
     wr(rank, bg, ba, row, col, tb_stim::random_burst(), '0, auto_pre);
   endtask
 
-  // Row 5 of bank 0 open on both ranks, a column command on rank 0 at cycle 8
-  // and one on rank 1 at the given cycle
-  task automatic rank_switch(bit first_write, int second_at, bit second_write);
+  // The rule's timing, then row 5 of bank 0 opened at the base cycle
+  task automatic open_with_timing();
     apply_timing();
     at(0);
     act(0, 0, 0, 5);
+  endtask
+
+  // Row 5 of bank 0 open on both ranks, a column command on rank 0 at cycle 8
+  // and one on rank 1 at the given cycle
+  task automatic rank_switch(bit first_write, int second_at, bit second_write);
+    open_with_timing();
     at(1);
     act(1, 0, 0, 5);
     at(8);
@@ -336,17 +341,13 @@ module tb_tb_dram;
     case (key)
       "tRCD": begin
         tim.t_rcd = bad ? 45 : 44;
-        apply_timing();
-        at(0);
-        act(0, 0, 0, 5);
+        open_with_timing();
         at(6);
         rd(0, 0, 0, 5, 0);
       end
       "tRP": begin
         tim.t_rp = bad ? 49 : 48;
-        apply_timing();
-        at(0);
-        act(0, 0, 0, 5);
+        open_with_timing();
         at(12);
         pre(0, 0, 0);
         at(18);
@@ -354,17 +355,13 @@ module tb_tb_dram;
       end
       "tRAS": begin
         tim.t_ras = bad ? 97 : 96;
-        apply_timing();
-        at(0);
-        act(0, 0, 0, 5);
+        open_with_timing();
         at(12);
         pre(0, 0, 0);
       end
       "tRC": begin
         tim.t_rc = bad ? 145 : 144;
-        apply_timing();
-        at(0);
-        act(0, 0, 0, 5);
+        open_with_timing();
         at(12);
         pre(0, 0, 0);
         at(18);
@@ -372,17 +369,13 @@ module tb_tb_dram;
       end
       "tRRD_L": begin
         tim.t_rrd_l = bad ? 17 : 16;
-        apply_timing();
-        at(0);
-        act(0, 0, 0, 5);
+        open_with_timing();
         at(2);
         act(0, 0, 1, 5);
       end
       "tRRD_S": begin
         tim.t_rrd_s = bad ? 9 : 8;
-        apply_timing();
-        at(0);
-        act(0, 0, 0, 5);
+        open_with_timing();
         at(1);
         act(0, 1, 0, 5);
       end
@@ -398,9 +391,7 @@ module tb_tb_dram;
       end
       "tCCD_S": begin
         tim.t_ccd_s = bad ? 9 : 8;
-        apply_timing();
-        at(0);
-        act(0, 0, 0, 5);
+        open_with_timing();
         at(1);
         act(0, 1, 0, 5);
         at(8);
@@ -410,9 +401,7 @@ module tb_tb_dram;
       end
       "tCCD_L": begin
         tim.t_ccd_l = bad ? 17 : 16;
-        apply_timing();
-        at(0);
-        act(0, 0, 0, 5);
+        open_with_timing();
         at(7);
         rd(0, 0, 0, 5, 0);
         at(9);
@@ -420,9 +409,7 @@ module tb_tb_dram;
       end
       "tCCD_L_WR": begin
         tim.t_ccd_l_wr = bad ? 57 : 56;
-        apply_timing();
-        at(0);
-        act(0, 0, 0, 5);
+        open_with_timing();
         at(7);
         wr_full(0, 0, 0, 5, 0);
         at(14);
@@ -430,9 +417,7 @@ module tb_tb_dram;
       end
       "tWR": begin
         tim.t_wr = bad ? 89 : 88;
-        apply_timing();
-        at(0);
-        act(0, 0, 0, 5);
+        open_with_timing();
         at(7);
         wr_full(0, 0, 0, 5, 0);
         at(24);
@@ -440,9 +425,7 @@ module tb_tb_dram;
       end
       "tRTP": begin
         tim.t_rtp = bad ? 29 : 28;
-        apply_timing();
-        at(0);
-        act(0, 0, 0, 5);
+        open_with_timing();
         at(12);
         rd(0, 0, 0, 5, 0);
         at(15);
@@ -450,9 +433,7 @@ module tb_tb_dram;
       end
       "tRTW": begin
         tim.t_rtw = bad ? 17 : 16;
-        apply_timing();
-        at(0);
-        act(0, 0, 0, 5);
+        open_with_timing();
         at(7);
         rd(0, 0, 0, 5, 0);
         at(9);
@@ -460,9 +441,7 @@ module tb_tb_dram;
       end
       "tWTR_L": begin
         tim.t_wtr_l = bad ? 29 : 28;
-        apply_timing();
-        at(0);
-        act(0, 0, 0, 5);
+        open_with_timing();
         at(7);
         wr_full(0, 0, 0, 5, 0);
         at(17);
@@ -470,9 +449,7 @@ module tb_tb_dram;
       end
       "tWTR_S": begin
         tim.t_wtr_s = bad ? 13 : 12;
-        apply_timing();
-        at(0);
-        act(0, 0, 0, 5);
+        open_with_timing();
         at(1);
         act(0, 1, 0, 5);
         at(8);
@@ -547,9 +524,7 @@ module tb_tb_dram;
         if (bad) expect_err["tRP"] = 1;
         tim.t_rtp = 80;
         tim.t_rp  = bad ? 53 : 52;
-        apply_timing();
-        at(0);
-        act(0, 0, 0, 5);
+        open_with_timing();
         at(7);
         rd(0, 0, 0, 5, 0, 1'b1);
         at(23);
@@ -559,9 +534,7 @@ module tb_tb_dram;
         expect_err.delete();
         if (bad) expect_err["tRP"] = 1;
         tim.t_rp = bad ? 53 : 52;
-        apply_timing();
-        at(0);
-        act(0, 0, 0, 5);
+        open_with_timing();
         at(7);
         wr_full(0, 0, 0, 5, 0, 1'b1);
         at(30);
@@ -573,9 +546,7 @@ module tb_tb_dram;
         if (bad) expect_err["tRP"] = 1;
         tim.t_rcd = 44;
         tim.t_rp  = bad ? 47 : 46;
-        apply_timing();
-        at(0);
-        act(0, 0, 0, 5);
+        open_with_timing();
         at(6);
         rd(0, 0, 0, 5, 0, 1'b1);
         at(17);
@@ -583,9 +554,7 @@ module tb_tb_dram;
       end
       "DQ_overlap": begin
         tim.t_rtw = 8;
-        apply_timing();
-        at(0);
-        act(0, 0, 0, 5);
+        open_with_timing();
         at(1);
         act(0, 1, 0, 5);
         at(7);
