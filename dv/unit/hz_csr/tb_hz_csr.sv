@@ -787,6 +787,18 @@ module tb_hz_csr;
   // ===========================================================================
   // Test helpers
   // ===========================================================================
+  task automatic take_result(output apb_txn_t result);
+    wait (apb_result.size() > 0);
+    result = apb_result.pop_front();
+  endtask
+
+  // Reset held from cycle first to cycle last - 1 after the next falling edge
+  task automatic schedule_reset(int first, int last);
+    @(negedge clk);
+    reset_from  = cycle + first;
+    reset_until = cycle + last;
+  endtask
+
   task automatic apb(input bit is_write, input int addr, input logic [31:0] data,
                      input logic [3:0] strobe, output apb_txn_t result);
     apb_txn_t txn;
@@ -796,8 +808,7 @@ module tb_hz_csr;
     txn.data     = data;
     txn.strobe   = strobe;
     apb_queue.push_back(txn);
-    wait (apb_result.size() > 0);
-    result = apb_result.pop_front();
+    take_result(result);
   endtask
 
   task automatic apb_write(int addr, logic [31:0] data, logic [3:0] strobe = 4'hF);
@@ -1156,16 +1167,13 @@ module tb_hz_csr;
     // Setup phase in the first cycle after reset, no wait state
     apb_write(int'(A_SCHED), 32'h0012_3456);
     wait (rst_n);
-    @(negedge clk);
-    reset_from  = cycle + 1;
-    reset_until = cycle + 4;
+    schedule_reset(1, 4);
     wait (!rst_n);
     txn          = '{default: 0};
     txn.is_write = 1'b0;
     txn.addr     = int'(A_SCHED);
     apb_queue.push_back(txn);
-    wait (apb_result.size() > 0);
-    result = apb_result.pop_front();
+    take_result(result);
     if ((result.wait_cycles != 0) || (result.rdata != 32'h0004_0818)) begin
       fail($sformatf(
            "first access after reset: %0d waits, data %h", result.wait_cycles, result.rdata));
@@ -1174,14 +1182,11 @@ module tb_hz_csr;
     read_all();
 
     // A write whose setup phase is in the first cycle after reset
-    @(negedge clk);
-    reset_from  = cycle + 1;
-    reset_until = cycle + 3;
+    schedule_reset(1, 3);
     wait (!rst_n);
     apb_queue.push_back('{is_write: 1, addr: int'(A_RDIDLE), data: 32'h0000_1234, strobe: 4'hF,
                         default: 0});
-    wait (apb_result.size() > 0);
-    result = apb_result.pop_front();
+    take_result(result);
     if (result.wait_cycles != 0) begin
       fail("write after reset waited");
     end
@@ -1204,11 +1209,8 @@ module tb_hz_csr;
     apb_queue.push_back('{is_write: 1, addr: int'(A_PRD_PERIOD), data: 32'h0000_7777,
                         strobe: 4'h3, default: 0});
     wait (psel && penable);
-    @(negedge clk);
-    reset_from  = cycle;
-    reset_until = cycle + 3;
-    wait (apb_result.size() > 0);
-    result = apb_result.pop_front();
+    schedule_reset(0, 3);
+    take_result(result);
     if (result.wait_cycles == 0) begin
       fail("held transfer completed inside reset");
     end
@@ -1225,11 +1227,8 @@ module tb_hz_csr;
     apb_write(int'(A_RDIDLE), 32'h0000_0099);
     apb_queue.push_back('{is_write: 0, addr: int'(A_RDIDLE), default: 0});
     wait (psel && !penable);
-    @(negedge clk);
-    reset_from  = cycle;
-    reset_until = cycle + 2;
-    wait (apb_result.size() > 0);
-    result = apb_result.pop_front();
+    schedule_reset(0, 2);
+    take_result(result);
     if (result.rdata != 32'h40) begin
       fail($sformatf("held read returned %h", result.rdata));
     end
@@ -1239,11 +1238,8 @@ module tb_hz_csr;
     apb_queue.push_back('{is_write: 1, addr: int'(A_REF), data: 32'h0000_0001, strobe: 4'hF,
                         abort_on_reset: 1, default: 0});
     wait (psel && !penable);
-    @(negedge clk);
-    reset_from  = cycle;
-    reset_until = cycle + 5;
-    wait (apb_result.size() > 0);
-    result = apb_result.pop_front();
+    schedule_reset(0, 5);
+    take_result(result);
     if (!result.aborted) begin
       fail("abandoned transfer completed");
     end
