@@ -250,6 +250,10 @@ module tb_hz_bank_timing;
     fail($sformatf("%s[%0d] expected %0b seen %0b", name, index, expected, seen));
   endtask
 
+  task automatic compare_bit(string name, int index, logic expected, logic seen);
+    if (expected !== seen) report_bit(name, index, expected, seen);
+  endtask
+
   task automatic count_bits(int kind, logic [NUM_BANKS-1:0] bits, int width);
     for (int i = 0; i < width; i++) begin
       if (bits[i]) begin
@@ -266,27 +270,18 @@ module tb_hz_bank_timing;
     rank_ready_t want_rank;
     model.evaluate(longint'(NCK_PER_CYCLE) * (cycle + LOOKAHEAD), want_bank, want_rank);
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (want_bank.act[b] !== bank_ready.act[b])
-        report_bit("act", b, want_bank.act[b], bank_ready.act[b]);
-      if (want_bank.pre[b] !== bank_ready.pre[b])
-        report_bit("pre", b, want_bank.pre[b], bank_ready.pre[b]);
-      if (want_bank.rd[b] !== bank_ready.rd[b])
-        report_bit("rd", b, want_bank.rd[b], bank_ready.rd[b]);
-      if (want_bank.wr[b] !== bank_ready.wr[b])
-        report_bit("wr", b, want_bank.wr[b], bank_ready.wr[b]);
-      if (want_rank.refsb[b] !== rank_ready.refsb[b])
-        report_bit("refsb", b, want_rank.refsb[b], rank_ready.refsb[b]);
-      if (want_rank.presb[b] !== rank_ready.presb[b])
-        report_bit("presb", b, want_rank.presb[b], rank_ready.presb[b]);
-      if (model.open[b] !== bank_open[b]) report_bit("open", b, model.open[b], bank_open[b]);
+      compare_bit("act", b, want_bank.act[b], bank_ready.act[b]);
+      compare_bit("pre", b, want_bank.pre[b], bank_ready.pre[b]);
+      compare_bit("rd", b, want_bank.rd[b], bank_ready.rd[b]);
+      compare_bit("wr", b, want_bank.wr[b], bank_ready.wr[b]);
+      compare_bit("refsb", b, want_rank.refsb[b], rank_ready.refsb[b]);
+      compare_bit("presb", b, want_rank.presb[b], rank_ready.presb[b]);
+      compare_bit("open", b, model.open[b], bank_open[b]);
     end
     for (int r = 0; r < NUM_RANKS; r++) begin
-      if (want_rank.prea[r] !== rank_ready.prea[r])
-        report_bit("prea", r, want_rank.prea[r], rank_ready.prea[r]);
-      if (want_rank.refab[r] !== rank_ready.refab[r])
-        report_bit("refab", r, want_rank.refab[r], rank_ready.refab[r]);
-      if (want_rank.rfmab[r] !== rank_ready.rfmab[r])
-        report_bit("rfmab", r, want_rank.rfmab[r], rank_ready.rfmab[r]);
+      compare_bit("prea", r, want_rank.prea[r], rank_ready.prea[r]);
+      compare_bit("refab", r, want_rank.refab[r], rank_ready.refab[r]);
+      compare_bit("rfmab", r, want_rank.rfmab[r], rank_ready.rfmab[r]);
     end
     // Legality of the current cycle, as the DUT's bus checks see it
     model.evaluate(longint'(NCK_PER_CYCLE) * cycle, want_bank, want_rank);
