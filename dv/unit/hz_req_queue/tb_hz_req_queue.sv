@@ -846,6 +846,19 @@ module tb_hz_req_queue;
     return int'(wr_enq_entry);
   endfunction
 
+  // Budget and quota set broadcasts of the next step
+  function automatic void stage_throttle(int domain, int bank);
+    st.ts_v = 1'b1;
+    st.ts_d = domain;
+    st.ts_b = bank;
+  endfunction
+
+  function automatic void stage_quota(int domain, int bank);
+    st.qs_v = 1'b1;
+    st.qs_d = domain;
+    st.qs_b = bank;
+  endfunction
+
   task automatic enq_read(logic [BLK_W-1:0] addr, int domain, output int entry);
     entry = stage_read(addr, domain);
     step();
@@ -896,6 +909,26 @@ module tb_hz_req_queue;
   int interval_len;
   int domains;
   bit honor_caps;
+
+  // Traffic mix of run_random, each knob kept at its current value unless given
+  function automatic void set_traffic(int rd = pct_rd, int wr = pct_wr, int err = pct_err,
+                                      int col = pct_col, int row = pct_row, int free = pct_free,
+                                      int throttle = pct_throttle, int exempt = pct_exempt,
+                                      int quota = pct_quota, int off = pct_off,
+                                      int interval = interval_len, int domain_count = domains);
+    pct_rd       = rd;
+    pct_wr       = wr;
+    pct_err      = err;
+    pct_col      = col;
+    pct_row      = row;
+    pct_free     = free;
+    pct_throttle = throttle;
+    pct_exempt   = exempt;
+    pct_quota    = quota;
+    pct_off      = off;
+    interval_len = interval;
+    domains      = domain_count;
+  endfunction
 
   function automatic logic [BLK_W-1:0] pool_addr();
     int bank;
@@ -1274,11 +1307,7 @@ module tb_hz_req_queue;
     expect_true(!wq_entry[w].row_hit, "RFMab did not close");
 
     // Random commands with the model check every cycle
-    pct_rd   = 30;
-    pct_wr   = 20;
-    pct_col  = 40;
-    pct_row  = 70;
-    pct_free = 30;
+    set_traffic(.rd(30), .wr(20), .col(40), .row(70), .free(30));
     run_random(3000);
     drain(3000);
   endtask
@@ -1299,9 +1328,7 @@ module tb_hz_req_queue;
     expect_true(!rq_entry[r_b].throttle, "entry of another bank throttled");
 
     // Same-cycle broadcast and enqueue
-    st.ts_v = 1'b1;
-    st.ts_d = 3;
-    st.ts_b = BANK_B;
+    stage_throttle(3, BANK_B);
     w_x = stage_write(addr_b, 3);
     step();
     expect_true(rq_entry[r_b].throttle && wq_entry[w_x].throttle, "broadcast set missed");
@@ -1321,14 +1348,8 @@ module tb_hz_req_queue;
     idle(2);
 
     // Random budget traffic with exemptions
-    pct_rd       = 25;
-    pct_wr       = 25;
-    pct_col      = 30;
-    pct_row      = 40;
-    pct_free     = 30;
-    pct_throttle = 10;
-    pct_exempt   = 30;
-    interval_len = 200;
+    set_traffic(.rd(25), .wr(25), .col(30), .row(40), .free(30), .throttle(10), .exempt(30),
+                .interval(200));
     run_random(4000);
     drain(3000);
   endtask
@@ -1350,16 +1371,12 @@ module tb_hz_req_queue;
     expect_true(rq_entry[r_a].throttle, "entry missed the at-quota bit at enqueue");
     enq_read(addr_c, 4, r_c);
     expect_true(!rq_entry[r_c].throttle, "entry of the other rank took the quota bit");
-    st.qs_v = 1'b1;
-    st.qs_d = 4;
-    st.qs_b = BANK_C;
+    stage_quota(4, BANK_C);
     step();
     expect_true(rq_entry[r_c].throttle, "quota set missed");
 
     // A quota clear of rank 1 leaves rank 0 and the budget throttle alone
-    st.ts_v = 1'b1;
-    st.ts_d = 4;
-    st.ts_b = BANK_C;
+    stage_throttle(4, BANK_C);
     step();
     st.q_clear = 2'b10;
     step();
@@ -1371,9 +1388,7 @@ module tb_hz_req_queue;
 
     // Quota set in the cycle of the clear is the new period's
     st.q_clear = 2'b01;
-    st.qs_v    = 1'b1;
-    st.qs_d    = 4;
-    st.qs_b    = BANK_A;
+    stage_quota(4, BANK_A);
     step();
     expect_true(rq_entry[r_a].throttle, "quota set lost in the cycle of the clear");
     st.q_clear = 2'b01;
@@ -1394,25 +1409,15 @@ module tb_hz_req_queue;
     expect_true(!wq_entry[w_a].throttle && !rq_entry[r_b].throttle, "phase start missed");
 
     // Exemption covers the budget only
-    st.qs_v = 1'b1;
-    st.qs_d = 4;
-    st.qs_b = BANK_C;
+    stage_quota(4, BANK_C);
     w_a = stage_write(addr_c, 4, 1'b1);
     step();
     expect_true(wq_entry[w_a].throttle, "exempt write escaped its quota");
     idle(2);
 
     // Random traffic with every cause
-    pct_rd       = 30;
-    pct_wr       = 25;
-    pct_col      = 30;
-    pct_row      = 40;
-    pct_free     = 30;
-    pct_throttle = 6;
-    pct_quota    = 6;
-    pct_off      = 4;
-    pct_exempt   = 20;
-    interval_len = 300;
+    set_traffic(.rd(30), .wr(25), .col(30), .row(40), .free(30), .throttle(6), .exempt(20),
+                .quota(6), .off(4), .interval(300));
     run_random(5000);
     drain(3000);
   endtask
@@ -1445,9 +1450,7 @@ module tb_hz_req_queue;
     expect_true(!rq_entry[r_v].order_ok, "dependant read passed the write");
 
     // The dependant's pair reaches its budget, then a new interval
-    st.ts_v = 1'b1;
-    st.ts_d = 7;
-    st.ts_b = BANK_A;
+    stage_throttle(7, BANK_A);
     step();
     expect_true(wq_entry[w_a].throttle && (int'(wq_entry[w_a].charge) == 2),
                 "write still borrows from a held pair");
@@ -1455,9 +1458,7 @@ module tb_hz_req_queue;
     step();
     expect_true(!wq_entry[w_a].throttle && (int'(wq_entry[w_a].charge) == 2),
                 "write not on its own budget after the interval");
-    st.ts_v = 1'b1;
-    st.ts_d = 2;
-    st.ts_b = BANK_A;
+    stage_throttle(2, BANK_A);
     step();
     expect_true(!wq_entry[w_a].throttle && (int'(wq_entry[w_a].charge) == 7),
                 "write does not borrow again once its own pair is held");
@@ -1482,9 +1483,7 @@ module tb_hz_req_queue;
     st.interval = 1'b1;
     step();
     expect_true(!rq_entry[r_a].throttle && !wq_entry[r_w].throttle, "interval did not clear");
-    st.ts_v = 1'b1;
-    st.ts_d = 2;
-    st.ts_b = BANK_B;
+    stage_throttle(2, BANK_B);
     step();
     expect_true(!rq_entry[r_a].throttle && (int'(rq_entry[r_a].charge) == 7),
                 "read does not borrow from its first dependant");
@@ -1507,19 +1506,9 @@ module tb_hz_req_queue;
     idle(2);
 
     // Random traffic over few blocks and budgets
-    pool_row     = '{16'h1, 16'h1, 16'h2};
-    pct_rd       = 35;
-    pct_wr       = 35;
-    pct_err      = 5;
-    pct_col      = 25;
-    pct_row      = 40;
-    pct_free     = 30;
-    pct_throttle = 15;
-    pct_quota    = 5;
-    pct_off      = 2;
-    pct_exempt   = 10;
-    interval_len = 250;
-    domains      = 5;
+    pool_row = '{16'h1, 16'h1, 16'h2};
+    set_traffic(.rd(35), .wr(35), .err(5), .col(25), .row(40), .free(30), .throttle(15),
+                .exempt(10), .quota(5), .off(2), .interval(250), .domain_count(5));
     run_random(6000);
     drain(4000);
   endtask
@@ -1556,9 +1545,7 @@ module tb_hz_req_queue;
 
     // The replacement's pair reaches its budget, and the first candidate is
     // not recalled when its pair is released at the boundary
-    st.ts_v = 1'b1;
-    st.ts_d = 2;
-    st.ts_b = BANK_A;
+    stage_throttle(2, BANK_A);
     step();
     expect_true(wq_entry[w_h].throttle && (int'(wq_entry[w_h].charge) == 0),
                 "write borrows from a held replacement");
@@ -1566,9 +1553,7 @@ module tb_hz_req_queue;
     step();
     expect_true(!wq_entry[w_h].throttle && (int'(wq_entry[w_h].charge) == 0),
                 "write not on its own budget after the boundary");
-    st.ts_v = 1'b1;
-    st.ts_d = 0;
-    st.ts_b = BANK_A;
+    stage_throttle(0, BANK_A);
     step();
     expect_true(!wq_entry[w_h].throttle && (int'(wq_entry[w_h].charge) == 2),
                 "write does not borrow from its replacement after the boundary");
@@ -1595,19 +1580,9 @@ module tb_hz_req_queue;
     idle(2);
 
     // Random traffic with many domains on few blocks
-    pool_row     = '{16'h1, 16'h1, 16'h2};
-    pct_rd       = 35;
-    pct_wr       = 35;
-    pct_err      = 5;
-    pct_col      = 20;
-    pct_row      = 40;
-    pct_free     = 30;
-    pct_throttle = 20;
-    pct_quota    = 5;
-    pct_off      = 2;
-    pct_exempt   = 10;
-    interval_len = 200;
-    domains      = 8;
+    pool_row = '{16'h1, 16'h1, 16'h2};
+    set_traffic(.rd(35), .wr(35), .err(5), .col(20), .row(40), .free(30), .throttle(20),
+                .exempt(10), .quota(5), .off(2), .interval(200), .domain_count(8));
     run_random(6000);
     drain(4000);
   endtask
@@ -1640,9 +1615,7 @@ module tb_hz_req_queue;
 
     // Both candidates' pairs held, then the second one's released. The
     // second was dropped, so the read stays held.
-    st.ts_v = 1'b1;
-    st.ts_d = 1;
-    st.ts_b = BANK_B;
+    stage_throttle(1, BANK_B);
     step();
     expect_true(rq_entry[r_h].throttle && (int'(rq_entry[r_h].charge) == 0),
                 "read borrows from a held dependant");
@@ -1674,19 +1647,9 @@ module tb_hz_req_queue;
     idle(2);
 
     // Random traffic with many domains and long intervals
-    pool_row     = '{16'h1, 16'h2, 16'h2};
-    pct_rd       = 40;
-    pct_wr       = 30;
-    pct_err      = 5;
-    pct_col      = 20;
-    pct_row      = 40;
-    pct_free     = 30;
-    pct_throttle = 10;
-    pct_quota    = 8;
-    pct_off      = 3;
-    pct_exempt   = 10;
-    interval_len = 600;
-    domains      = 10;
+    pool_row = '{16'h1, 16'h2, 16'h2};
+    set_traffic(.rd(40), .wr(30), .err(5), .col(20), .row(40), .free(30), .throttle(10),
+                .exempt(10), .quota(8), .off(3), .interval(600), .domain_count(10));
     run_random(6000);
     drain(4000);
   endtask
@@ -1713,9 +1676,7 @@ module tb_hz_req_queue;
 
     // The dependant's pair reaches its budget. The dropped candidate's pair
     // is free, but it is not recalled.
-    st.ts_v = 1'b1;
-    st.ts_d = 1;
-    st.ts_b = BANK_C;
+    stage_throttle(1, BANK_C);
     step();
     expect_true(rq_entry[r_h].throttle && (int'(rq_entry[r_h].charge) == 0),
                 "read borrows from a held dependant");
@@ -1731,16 +1692,12 @@ module tb_hz_req_queue;
 
     // The replacement's pair is held too. A candidate whose pair is held in
     // the cycle it is weighed is not taken.
-    st.qs_v = 1'b1;
-    st.qs_d = 3;
-    st.qs_b = BANK_C;
+    stage_quota(3, BANK_C);
     step();
     expect_true(rq_entry[r_h].throttle && (int'(rq_entry[r_h].charge) == 0),
                 "read borrows from a dependant at its quota");
     enq_read(addr_x, 4, r_d);
-    st.ts_v = 1'b1;
-    st.ts_d = 4;
-    st.ts_b = BANK_C;
+    stage_throttle(4, BANK_C);
     step();
     idle(1);
     expect_true(rq_entry[r_h].throttle, "read took a candidate held in its weighing cycle");
@@ -1779,19 +1736,9 @@ module tb_hz_req_queue;
     idle(2);
 
     // Random traffic with frequent budget sets and a short interval
-    pool_row     = '{16'h1, 16'h1, 16'h1};
-    pct_rd       = 30;
-    pct_wr       = 30;
-    pct_err      = 0;
-    pct_col      = 15;
-    pct_row      = 35;
-    pct_free     = 30;
-    pct_throttle = 25;
-    pct_quota    = 4;
-    pct_off      = 2;
-    pct_exempt   = 5;
-    interval_len = 150;
-    domains      = 6;
+    pool_row = '{16'h1, 16'h1, 16'h1};
+    set_traffic(.rd(30), .wr(30), .err(0), .col(15), .row(35), .free(30), .throttle(25), .exempt(5),
+                .quota(4), .off(2), .interval(150), .domain_count(6));
     run_random(6000);
     drain(4000);
   endtask
@@ -1809,9 +1756,7 @@ module tb_hz_req_queue;
 
     // Set and enqueue in the boundary cycle
     st.interval = 1'b1;
-    st.ts_v = 1'b1;
-    st.ts_d = 6;
-    st.ts_b = BANK_A;
+    stage_throttle(6, BANK_A);
     r_1 = stage_read(addr_a, 6);
     step();
     expect_true(rq_entry[r_0].throttle && rq_entry[r_1].throttle,
@@ -1829,9 +1774,7 @@ module tb_hz_req_queue;
       if (lag == 2) begin
         step();
       end
-      st.ts_v = 1'b1;
-      st.ts_d = 6;
-      st.ts_b = BANK_A;
+      stage_throttle(6, BANK_A);
       r_2 = stage_read(addr_a, 6);
       step();
       expect_true(rq_entry[r_0].throttle && rq_entry[r_1].throttle && rq_entry[r_2].throttle,
@@ -1839,13 +1782,7 @@ module tb_hz_req_queue;
     end
 
     // Random boundaries and sets
-    pct_rd       = 30;
-    pct_wr       = 25;
-    pct_col      = 30;
-    pct_row      = 40;
-    pct_free     = 30;
-    pct_throttle = 30;
-    interval_len = 7;
+    set_traffic(.rd(30), .wr(25), .col(30), .row(40), .free(30), .throttle(30), .interval(7));
     run_random(3000);
     drain(3000);
   endtask
@@ -1884,24 +1821,13 @@ module tb_hz_req_queue;
       dom_cfg[d].wr_cap = 6'($urandom_range(0, 12));
     end
     honor_caps = 1'b1;
-    pct_rd     = 60;
-    pct_wr     = 40;
-    pct_err    = 5;
-    pct_col    = 50;
-    pct_row    = 50;
-    pct_free   = 50;
+    set_traffic(.rd(60), .wr(40), .err(5), .col(50), .row(50), .free(50));
     run_random(3000);
     drain(3000);
   endtask
 
   task automatic test_age();
-    pct_rd   = 70;
-    pct_wr   = 60;
-    pct_err  = 20;
-    pct_col  = 60;
-    pct_row  = 60;
-    pct_free = 45;
-    domains  = 16;
+    set_traffic(.rd(70), .wr(60), .err(20), .col(60), .row(60), .free(45), .domain_count(16));
     run_random(5000);
     drain(3000);
   endtask
@@ -1910,15 +1836,8 @@ module tb_hz_req_queue;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       dom_cfg[d].starve = 16'($urandom_range(0, 300));
     end
-    pct_rd       = 20;
-    pct_wr       = 15;
-    pct_col      = 8;
-    pct_row      = 20;
-    pct_free     = 30;
-    pct_throttle = 5;
-    pct_quota    = 2;
-    pct_off      = 1;
-    interval_len = 700;
+    set_traffic(.rd(20), .wr(15), .col(8), .row(20), .free(30), .throttle(5), .quota(2), .off(1),
+                .interval(700));
     run_random(6000);
     drain(6000);
   endtask
@@ -1927,32 +1846,16 @@ module tb_hz_req_queue;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       dom_cfg[d].starve = 16'($urandom_range(50, 2000));
     end
-    pct_rd       = 50;
-    pct_wr       = 40;
-    pct_err      = 5;
-    pct_col      = 45;
-    pct_row      = 55;
-    pct_free     = 40;
-    pct_throttle = 4;
-    pct_exempt   = 10;
-    pct_quota    = 3;
-    pct_off      = 1;
-    interval_len = 500;
-    domains      = 6;
+    set_traffic(.rd(50), .wr(40), .err(5), .col(45), .row(55), .free(40), .throttle(4), .exempt(10),
+                .quota(3), .off(1), .interval(500), .domain_count(6));
     run_random(12000);
     drain(4000);
   endtask
 
   task automatic test_reset_mid();
     int r;
-    pct_rd       = 60;
-    pct_wr       = 50;
-    pct_err      = 5;
-    pct_col      = 40;
-    pct_row      = 50;
-    pct_free     = 40;
-    pct_throttle = 5;
-    interval_len = 300;
+    set_traffic(.rd(60), .wr(50), .err(5), .col(40), .row(50), .free(40), .throttle(5),
+                .interval(300));
     for (int round = 0; round < 4; round++) begin
       run_random($urandom_range(200, 1500));
       do_reset($urandom_range(1, 4));
