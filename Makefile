@@ -47,7 +47,7 @@ export HZ_COV_DIR = $(COV_DIR)/data
 export OBJCACHE   ?= $(shell command -v ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
-UNITS      := $(notdir $(wildcard dv/unit/*))
+UNITS      := $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f)))
 
 # slang waivers. The unused_* sinks exist for Verilator's UNUSED check, package
 # constants also serve the testbenches and the register header, and the only

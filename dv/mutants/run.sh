@@ -21,7 +21,7 @@ run_one() {
   local id="$1" file="$2" line="$3" old="$4" new="$5" test="$6"
   local copy="$out/$id"
   rm -rf "$copy" && mkdir -p "$copy"
-  (cd "$root" && tar -cf - rtl dv scripts Makefile) | tar -xf - -C "$copy"
+  (cd "$root" && tar -cf - rtl dv scripts sw Makefile) | tar -xf - -C "$copy"
   if ! python3 "$root/dv/mutants/apply.py" "$copy/$file" "$line" "$old" "$new"; then
     echo "$id GONE $file:$line" ; return
   fi
