@@ -26,4 +26,18 @@ module hz_sync #(
 
   assign o_sync = sync_r;
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_reset_value :
+  assert property (@(posedge i_clk) !i_rst_n |=> (o_sync == RESET_VALUE));
+  a_reset_release :
+  assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n |=> (o_sync == RESET_VALUE));
+  a_two_stages :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n ##1 i_rst_n |=> (o_sync == $past(
+    i_async, 2
+  )));
+`endif
+
 endmodule
