@@ -306,4 +306,94 @@ module hz_sched_grant
   assign o_row_bank   = row_bank_r;
   assign o_row_domain = row_domain_r;
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  bank_idx_t                   col_pick_bank;
+  domain_t                     col_pick_domain;
+  bank_idx_t                   row_pick_bank;
+  domain_t                     row_pick_domain;
+  logic                        col_pick_cand;
+  logic                        row_pick_cand;
+  logic                        row_pick_act;
+  bank_idx_t                   col_pick_bank_r;
+  domain_t                     col_pick_domain_r;
+  bank_idx_t                   row_pick_bank_r;
+  domain_t                     row_pick_domain_r;
+  logic                        row_pick_act_r;
+  logic                        col_prev_valid_r;
+  logic                        col_prev_write_r;
+  logic      [ENTRY_IDX_W-1:0] col_prev_entry_r;
+
+  // Picked entries as the queues show them in the pick cycle
+  always_comb begin
+    if (s1_write_mode_r) begin
+      col_pick_bank   = i_wq_entry[wr_col_index].bank;
+      col_pick_domain = i_wq_entry[wr_col_index].domain;
+      col_pick_cand   = i_wq_col_cand[wr_col_index];
+    end else begin
+      col_pick_bank   = i_rq_entry[rd_col_index].bank;
+      col_pick_domain = i_rq_entry[rd_col_index].domain;
+      col_pick_cand   = i_rq_col_cand[rd_col_index];
+    end
+    if (row_pick_write) begin
+      row_pick_bank = i_wq_entry[wr_row_index].bank;
+      row_pick_domain = i_wq_entry[wr_row_index].domain;
+      row_pick_cand = i_wq_row_cand[wr_row_index];
+      row_pick_act = i_wq_row_act[wr_row_index];
+    end else begin
+      row_pick_bank = i_rq_entry[rd_row_index].bank;
+      row_pick_domain = i_rq_entry[rd_row_index].domain;
+      row_pick_cand = i_rq_row_cand[rd_row_index];
+      row_pick_act = i_rq_row_act[rd_row_index];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    col_pick_bank_r   <= col_pick_bank;
+    col_pick_domain_r <= col_pick_domain;
+    row_pick_bank_r   <= row_pick_bank;
+    row_pick_domain_r <= row_pick_domain;
+    row_pick_act_r    <= row_pick_act;
+    col_prev_valid_r  <= col_grant_r.valid;
+    col_prev_write_r  <= col_grant_r.is_write;
+    col_prev_entry_r  <= col_grant_r.entry;
+  end
+
+  // Grant gating
+  a_reset_empty :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_col_grant.valid && !o_row_grant.valid);
+  a_no_grant_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_enable |=> !o_col_grant.valid && !o_row_grant.valid);
+  a_row_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_maint_reserve |=> !o_row_grant.valid);
+
+  // The column slot takes the queue of the snapshot direction only
+  a_col_one_direction :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_write_mode_r ? (i_rq_col_cand == '0) : (i_wq_col_cand == '0));
+
+  // Granted entries and their fields
+  a_col_from_cand :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) col_grant_nxt.valid |-> col_pick_cand);
+  a_row_from_cand :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_grant_nxt.valid |-> row_pick_cand);
+  a_col_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      col_grant_nxt.valid |=> (o_col_bank == col_pick_bank_r) &&
+                              (o_col_domain == col_pick_domain_r));
+  a_row_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      row_grant_nxt.valid |=> (o_row_bank == row_pick_bank_r) &&
+                              (o_row_domain == row_pick_domain_r) &&
+                              (o_row_grant.is_act == row_pick_act_r));
+  a_col_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_col_grant.valid && col_prev_valid_r |->
+      (o_col_grant.is_write != col_prev_write_r) ||
+      (o_col_grant.entry != col_prev_entry_r));
+`endif
+
 endmodule
