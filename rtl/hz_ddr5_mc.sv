@@ -535,4 +535,360 @@ module hz_ddr5_mc
   assign o_cmd1_trace_valid  = cmd1.trace.valid;
   assign o_cmd1_trace_domain = cmd1.trace.domain;
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  localparam int ID_COUNT = 2 ** AXI_ID_W;
+  localparam int AR_TRACK_W = 8;
+  localparam int AR_TRACK = 2 ** AR_TRACK_W;
+  localparam int AW_SLOTS = 8;
+  localparam int AW_TRACK_W = 4;
+  localparam int AW_TRACK = 2 ** AW_TRACK_W;
+  localparam int BEAT_CNT_W = 32;
+  localparam logic [AXI_ADDR_W:0] MEM_BYTES = (AXI_ADDR_W + 1)'(1'b1) << MEM_ADDR_W;
+
+  // Response of a burst as the error table gives it
+  function automatic logic [1:0] burst_response(logic [AXI_ADDR_W-1:0] addr,
+                                                logic [AXI_LEN_W-1:0] len, logic [2:0] size,
+                                                logic [1:0] burst, logic domain_enable);
+    logic [AXI_ADDR_W:0] size_mask;
+    logic [AXI_ADDR_W:0] last_beat;
+    logic                wrap_len_ok;
+    logic                decode_error;
+    logic                slave_error;
+
+    size_mask = ((AXI_ADDR_W + 1)'(1'b1) << size) - 1'b1;
+    last_beat = ({1'b0, addr} & ~size_mask) + ((AXI_ADDR_W + 1)'(len) << size);
+    wrap_len_ok = (len == 8'd1) || (len == 8'd3) || (len == 8'd7) || (len == 8'd15);
+    decode_error = (addr[AXI_ADDR_W-1:MEM_ADDR_W] != '0) ||
+                   ((burst == BURST_INCR) && (last_beat >= MEM_BYTES));
+    slave_error = !domain_enable || (burst == 2'b11) || (size > 3'd6) ||
+                  ((burst == BURST_WRAP) && !wrap_len_ok);
+    if (decode_error) begin
+      return RESP_DECERR;
+    end else if (slave_error) begin
+      return RESP_SLVERR;
+    end
+    return RESP_OKAY;
+  endfunction
+
+  // Register map of the interface specification
+  function automatic logic apb_listed(logic [APB_ADDR_W-1:2] addr);
+    int word;
+    word = int'({addr, 2'b00});
+    if ((word <= int'(REG_PRD_ROT)) || (word == int'(REG_ID))) begin
+      return 1'b1;
+    end else if ((word >= int'(REG_TIMING_BASE)) &&
+                 (word < int'(REG_TIMING_BASE) + 4 * NUM_TIMING_REGS)) begin
+      return 1'b1;
+    end else if ((word >= int'(REG_DOM_BASE)) &&
+                 (word < int'(REG_DOM_BASE) + int'(REG_DOM_STRIDE) * NUM_DOMAINS)) begin
+      return (word % int'(REG_DOM_STRIDE)) <= 32'sh10;
+    end else if ((word >= int'(REG_CNT_BASE)) &&
+                 (word < int'(REG_CNT_BASE) + int'(REG_CNT_STRIDE) * NUM_DOMAINS)) begin
+      return (word % int'(REG_CNT_STRIDE)) < 32'sh28;
+    end
+    return (word >= int'(REG_GCNT_BASE)) && (word < int'(REG_GCNT_BASE) + 32'sh18);
+  endfunction
+
+  function automatic logic apb_cfg(logic [APB_ADDR_W-1:2] addr);
+    int word;
+    word = int'({addr, 2'b00});
+    return ((word >= int'(REG_SCHED)) && (word <= int'(REG_PRD_CFG))) ||
+           ((word >= int'(REG_TIMING_BASE)) &&
+            (word < int'(REG_TIMING_BASE) + 4 * NUM_TIMING_REGS));
+  endfunction
+
+  // Handshakes
+  logic ar_take;
+  logic r_take;
+  logic aw_take;
+  logic w_take;
+  logic b_take;
+  logic apb_done;
+
+  assign ar_take  = i_axi_arvalid && o_axi_arready;
+  assign r_take   = o_axi_rvalid && i_axi_rready;
+  assign aw_take  = i_axi_awvalid && o_axi_awready;
+  assign w_take   = i_axi_wvalid && o_axi_wready;
+  assign b_take   = o_axi_bvalid && i_axi_bready;
+  assign apb_done = i_apb_psel && i_apb_penable && o_apb_pready;
+
+  // Reset and known outputs
+  a_reset_quiet :
+  assert property (@(posedge i_clk)
+      !i_rst_n |-> !o_axi_awready && !o_axi_wready && !o_axi_arready && !o_apb_pready &&
+                   !o_cmd0_valid && !o_cmd1_valid);
+  a_controls_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+    {
+      o_axi_awready,
+      o_axi_wready,
+      o_axi_bvalid,
+      o_axi_arready,
+      o_axi_rvalid,
+      o_apb_pready,
+      o_cmd0_valid,
+      o_cmd1_valid,
+      o_dfi_wrdata_en,
+      o_dfi_rddata_en,
+      o_rd_domain_full,
+      o_wr_domain_full
+    }
+  ));
+
+  // R and B held until taken
+  logic [AXI_ID_W+AXI_DATA_W+2:0] r_payload;
+  logic [AXI_ID_W+AXI_DATA_W+2:0] r_payload_r;
+  logic [           AXI_ID_W+1:0] b_payload;
+  logic [           AXI_ID_W+1:0] b_payload_r;
+
+  assign r_payload = {o_axi_rid, o_axi_rdata, o_axi_rresp, o_axi_rlast};
+  assign b_payload = {o_axi_bid, o_axi_bresp};
+
+  always_ff @(posedge i_clk) begin
+    r_payload_r <= r_payload;
+    b_payload_r <= b_payload;
+  end
+
+  a_r_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_rvalid && !i_axi_rready |=> o_axi_rvalid && (r_payload == r_payload_r));
+  a_b_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_bvalid && !i_axi_bready |=> o_axi_bvalid && (b_payload == b_payload_r));
+
+  // Read bursts open per ID, in acceptance order
+  logic [AXI_LEN_W-1:0] ar_len_r [ID_COUNT] [AR_TRACK];
+  logic [          1:0] ar_resp_r[ID_COUNT] [AR_TRACK];
+  logic [ AR_TRACK_W:0] ar_head_r[ID_COUNT];
+  logic [ AR_TRACK_W:0] ar_tail_r[ID_COUNT];
+  logic [AXI_LEN_W-1:0] r_beat_r [ID_COUNT];
+  logic [          1:0] ar_resp;
+  logic [ AR_TRACK_W:0] ar_open;
+  logic [ AR_TRACK_W:0] r_head;
+  logic                 r_open;
+  logic                 r_last;
+  logic [          1:0] r_resp;
+
+  assign ar_resp = burst_response(
+    i_axi_araddr,
+    i_axi_arlen,
+    i_axi_arsize,
+    i_axi_arburst,
+    dom_cfg[i_axi_aruser[DOMAIN_W-1:0]].enable
+  );
+  assign ar_open = ar_tail_r[i_axi_arid] - ar_head_r[i_axi_arid];
+  assign r_head = ar_head_r[o_axi_rid];
+  assign r_open = (ar_tail_r[o_axi_rid] != r_head);
+  assign r_last = (r_beat_r[o_axi_rid] == ar_len_r[o_axi_rid][r_head[AR_TRACK_W-1:0]]);
+  assign r_resp = ar_resp_r[o_axi_rid][r_head[AR_TRACK_W-1:0]];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int id = 0; id < ID_COUNT; id++) begin
+        ar_head_r[id] <= '0;
+        ar_tail_r[id] <= '0;
+        r_beat_r[id]  <= '0;
+      end
+    end else begin
+      if (ar_take) begin
+        ar_len_r[i_axi_arid][ar_tail_r[i_axi_arid][AR_TRACK_W-1:0]] <= i_axi_arlen;
+        ar_resp_r[i_axi_arid][ar_tail_r[i_axi_arid][AR_TRACK_W-1:0]] <= ar_resp;
+        ar_tail_r[i_axi_arid] <= ar_tail_r[i_axi_arid] + 1'b1;
+      end
+      if (r_take && r_open) begin
+        if (r_last) begin
+          ar_head_r[o_axi_rid] <= r_head + 1'b1;
+          r_beat_r[o_axi_rid]  <= '0;
+        end else begin
+          r_beat_r[o_axi_rid] <= r_beat_r[o_axi_rid] + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_ar_track_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_take |-> (int'(ar_open) < AR_TRACK));
+  a_r_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_rvalid |-> r_open);
+  a_rlast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_rvalid && r_open |-> (o_axi_rlast == r_last));
+  a_r_resp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_rvalid && r_open |-> (o_axi_rresp == r_resp));
+
+  // An AR is taken when its domain's full bit was clear two cycles before
+  logic [NUM_DOMAINS-1:0] rd_full_r     [1:2];
+  logic                   rst_n_past_r  [1:2];
+  logic                   ctrl_enable_r;
+
+  always_ff @(posedge i_clk) begin
+    rd_full_r[1]    <= o_rd_domain_full;
+    rd_full_r[2]    <= rd_full_r[1];
+    rst_n_past_r[1] <= i_rst_n;
+    rst_n_past_r[2] <= rst_n_past_r[1];
+    ctrl_enable_r   <= ctrl.enable;
+  end
+
+  a_ar_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_axi_arvalid && rst_n_past_r[1] && rst_n_past_r[2] &&
+      !rd_full_r[2][i_axi_aruser[DOMAIN_W-1:0]] |-> o_axi_arready);
+
+  // Write bursts in AW order, with the W beats that each one takes
+  logic [  AXI_ID_W-1:0] aw_id_r    [AW_TRACK];
+  logic [           1:0] aw_resp_r  [AW_TRACK];
+  logic [BEAT_CNT_W-1:0] aw_w_end_r [AW_TRACK];
+  logic [  AW_TRACK_W:0] aw_head_r;
+  logic [  AW_TRACK_W:0] aw_tail_r;
+  logic [  AW_TRACK_W:0] aw_open;
+  logic [BEAT_CNT_W-1:0] aw_beats_r;
+  logic [BEAT_CNT_W-1:0] aw_beats;
+  logic [BEAT_CNT_W-1:0] w_beats_r;
+  logic [           1:0] aw_resp;
+  logic [AW_TRACK_W-1:0] b_slot;
+
+  assign aw_resp = burst_response(
+    i_axi_awaddr,
+    i_axi_awlen,
+    i_axi_awsize,
+    i_axi_awburst,
+    dom_cfg[i_axi_awuser[DOMAIN_W-1:0]].enable
+  );
+  assign aw_open = aw_tail_r - aw_head_r;
+  assign aw_beats = aw_beats_r + BEAT_CNT_W'(i_axi_awlen) + 1'b1;
+  assign b_slot = aw_head_r[AW_TRACK_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_head_r  <= '0;
+      aw_tail_r  <= '0;
+      aw_beats_r <= '0;
+      w_beats_r  <= '0;
+    end else begin
+      if (aw_take) begin
+        aw_id_r[aw_tail_r[AW_TRACK_W-1:0]]    <= i_axi_awid;
+        aw_resp_r[aw_tail_r[AW_TRACK_W-1:0]]  <= aw_resp;
+        aw_w_end_r[aw_tail_r[AW_TRACK_W-1:0]] <= aw_beats;
+        aw_tail_r                             <= aw_tail_r + 1'b1;
+        aw_beats_r                            <= aw_beats;
+      end
+      if (w_take) begin
+        w_beats_r <= w_beats_r + 1'b1;
+      end
+      if (b_take && (aw_open != '0)) begin
+        aw_head_r <= aw_head_r + 1'b1;
+      end
+    end
+  end
+
+  a_aw_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(aw_open) <= AW_SLOTS);
+  a_w_after_aw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      w_take |-> (w_beats_r < (aw_take ? aw_beats : aw_beats_r)));
+  a_b_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_bvalid |-> (aw_open != '0));
+  a_b_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_bvalid && (aw_open != '0) |-> (o_axi_bid == aw_id_r[b_slot]));
+  a_b_resp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_bvalid && (aw_open != '0) |-> (o_axi_bresp == aw_resp_r[b_slot]));
+  a_b_after_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_bvalid && (aw_open != '0) |-> (w_beats_r >= aw_w_end_r[b_slot]));
+
+  // APB wait state and error response
+  logic apb_addr_listed;
+  logic apb_addr_cfg;
+  logic apb_error;
+
+  assign apb_addr_listed = apb_listed(i_apb_paddr[APB_ADDR_W-1:2]);
+  assign apb_addr_cfg    = apb_cfg(i_apb_paddr[APB_ADDR_W-1:2]);
+  assign apb_error       = !apb_addr_listed || (i_apb_pwrite && apb_addr_cfg && ctrl_enable_r);
+
+  a_apb_wait_after_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_apb_psel && i_apb_penable && !o_apb_pready |-> !rst_n_past_r[1]);
+  a_apb_one_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_apb_psel && i_apb_penable && !o_apb_pready |=> o_apb_pready);
+  a_apb_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      apb_done |-> (o_apb_pslverr == apb_error));
+
+  // Command slots
+  logic slot0_column;
+  logic slot1_row;
+  logic slot1_rank_wide;
+  logic slot1_bank_set;
+  logic slot1_one_bank;
+  logic slot1_unused_zero;
+  logic slots_collide;
+
+  assign slot0_column = (o_cmd0_type == CMD_RD) || (o_cmd0_type == CMD_RDA) ||
+                        (o_cmd0_type == CMD_WR) || (o_cmd0_type == CMD_WRA);
+  assign slot1_rank_wide = (o_cmd1_type == CMD_PREA) || (o_cmd1_type == CMD_REFAB) ||
+                           (o_cmd1_type == CMD_RFMAB);
+  assign slot1_bank_set = (o_cmd1_type == CMD_PRESB) || (o_cmd1_type == CMD_REFSB);
+  assign slot1_one_bank = (o_cmd1_type == CMD_ACT) || (o_cmd1_type == CMD_PRE);
+  assign slot1_row = slot1_rank_wide || slot1_bank_set || slot1_one_bank;
+
+  always_comb begin
+    slot1_unused_zero = (o_cmd1_col == '0);
+    if (o_cmd1_type != CMD_ACT) begin
+      slot1_unused_zero = slot1_unused_zero && (o_cmd1_row == '0);
+    end
+    if (slot1_rank_wide || slot1_bank_set) begin
+      slot1_unused_zero = slot1_unused_zero && (o_cmd1_bg == '0);
+    end
+    if (slot1_rank_wide) begin
+      slot1_unused_zero = slot1_unused_zero && (o_cmd1_ba == '0);
+    end
+  end
+
+  always_comb begin
+    slots_collide = 1'b0;
+    if (o_cmd0_rank == o_cmd1_rank) begin
+      if (slot1_rank_wide) begin
+        slots_collide = 1'b1;
+      end else if (slot1_bank_set) begin
+        slots_collide = (o_cmd0_ba == o_cmd1_ba);
+      end else begin
+        slots_collide = (o_cmd0_ba == o_cmd1_ba) && (o_cmd0_bg == o_cmd1_bg);
+      end
+    end
+  end
+
+  a_slot0_column :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cmd0_valid |-> slot0_column && (o_cmd0_phase == COL_PHASE) && (o_cmd0_row == '0) &&
+                       (o_cmd0_col[COL_W-COL_BURST_W-1:0] == '0) && o_cmd0_trace_valid);
+  a_slot1_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cmd1_valid |-> slot1_row && (o_cmd1_phase == ROW_PHASE) && slot1_unused_zero &&
+                       (o_cmd1_trace_valid == slot1_one_bank));
+  a_slots_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cmd0_valid && o_cmd1_valid |-> !slots_collide);
+  a_slot0_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_cmd0_valid |-> ({o_cmd0_type, o_cmd0_rank, o_cmd0_bg, o_cmd0_ba, o_cmd0_row, o_cmd0_col,
+                          o_cmd0_phase, o_cmd0_trace_valid, o_cmd0_trace_domain} == '0));
+  a_slot1_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_cmd1_valid |-> ({o_cmd1_type, o_cmd1_rank, o_cmd1_bg, o_cmd1_ba, o_cmd1_row, o_cmd1_col,
+                          o_cmd1_phase, o_cmd1_trace_valid, o_cmd1_trace_domain} == '0));
+  a_slots_empty_in_reset :
+  assert property (@(posedge i_clk)
+      !i_rst_n ##1 !i_rst_n |->
+      ({o_cmd0_type, o_cmd0_rank, o_cmd0_bg, o_cmd0_ba, o_cmd0_row, o_cmd0_col, o_cmd0_phase,
+        o_cmd0_trace_valid, o_cmd0_trace_domain, o_cmd1_type, o_cmd1_rank, o_cmd1_bg, o_cmd1_ba,
+        o_cmd1_row, o_cmd1_col, o_cmd1_phase, o_cmd1_trace_valid, o_cmd1_trace_domain} == '0));
+`endif
+
 endmodule
