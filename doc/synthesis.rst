@@ -68,8 +68,8 @@ Unit                Registers  2d1f23f     5773884
 ==================  =========  ==========  ==========
 
 The scheduler, which failed by -110.8 ps in an earlier run, meets the clock with the registered
-live domains of the write-cap turn debt and the held head of section 7 of the scheduler
-specification. The failing path of ``hz_req_queue`` in revision 5773884 started at the free count
+live domains of the write-cap turn debt and the held head of the Scheduler
+specification, section 7. The failing path of ``hz_req_queue`` in revision 5773884 started at the free count
 of the read free list, ran through the round-robin split pick of ``hz_axi_front`` into the
 allocation select of the read entries (a net of fanout 128 with no buffer, 599 ps) and then
 through the held and charge logic of the entry into ``charge_r`` (2,946 ps against 2,788 ps
@@ -100,7 +100,10 @@ Parameter               Full size  Small build
 Eight domains is the smallest count at which the activation count RAM keeps its word of eight
 counts, and 16 read and 8 write entries are the smallest depths that still hold the reset read
 and write caps of a domain (16 and 8). Smaller values elaborate with width warnings and a wrong
-reset configuration, so they are not used.
+reset configuration, so they are not used. With eight domains the register decode of ``hz_csr``
+keeps the low three bits of the domain field of an address, so the domain registers and counters
+of domains 8 to 15 answer as those of domains 0 to 7 instead of with PSLVERR. The small build
+serves only the layout and the netlist checks, which do not depend on it.
 
 The small build of revision 9d287d2 was synthesized
 with the first step of ``make pnr`` and timed with ``syn/timing.tcl``. It has 152,464 cells, of
