@@ -25,6 +25,7 @@ module tb_hz_axi_front;
     int     burst;
     bit     lock;
     int     dom;
+    bit     flip_enable;  // domain enable toggles in the cycle after the AR handshake
   } req_t;
 
   // Beat expected at the read enqueue and on R
@@ -295,6 +296,8 @@ module tb_hz_axi_front;
   int stat_err_beats;
   int stat_long;
   int stat_promised;
+  int stat_flips;
+  int flip_count;
   bit first_ar_seen;
   bit first_aw_seen;
   bit in_first_cycle;
@@ -610,6 +613,12 @@ module tb_hz_axi_front;
       end
       if (arvalid && arready) begin
         ar_accepted(ar_cur);
+
+        // The new enable is live from the cycle after the handshake, as after an apply point
+        if (ar_cur.flip_enable) begin
+          dom_cfg[ar_cur.dom].enable <= !dom_cfg[ar_cur.dom].enable;
+          stat_flips++;
+        end
       end
       if (awvalid && awready) begin
         aw_accepted(aw_cur);
@@ -1045,6 +1054,7 @@ module tb_hz_axi_front;
     r.size  = size;
     r.burst = burst;
     r.lock  = ($urandom_range(9) == 0);
+    r.flip_enable = 1'b0;
     return r;
   endfunction
 
@@ -1361,6 +1371,71 @@ module tb_hz_axi_front;
     wait_idle("long random");
   endtask
 
+  // Domain enable toggled in the cycle after an AR handshake
+  task automatic flip_ar(int dom, int id, longint addr, int len);
+    req_t r;
+    r = make_req(dom, id, addr, len, 6, 1);
+    r.flip_enable = 1'b1;
+    ar_q.push_back(r);
+    flip_count++;
+  endtask
+
+  task automatic t_enable_change();
+    req_t r;
+
+    // Enabled at the handshake and disabled after it, then the reverse
+    flip_ar(2, 1, 64'h1000, 3);
+    wait_idle("enable drop after AR");
+    if (dom_cfg[2].enable) begin
+      fail("enable of domain 2 not dropped");
+    end
+    flip_ar(2, 1, 64'h1100, 3);
+    wait_idle("enable rise after AR");
+    if (!dom_cfg[2].enable) begin
+      fail("enable of domain 2 not raised");
+    end
+
+    // Back to back, so each AR is taken in the cycle its predecessor toggled
+    for (int i = 0; i < 4; i++) begin
+      flip_ar(3, 2, 64'h2000 + 64 * longint'(i), i);
+    end
+    ar_q.push_back(make_req(3, 2, 64'h2400, 1, 6, 1));
+    wait_idle("back-to-back toggles");
+
+    // Another domain between toggles
+    flip_ar(4, 3, 64'h3000, 1);
+    ar_q.push_back(make_req(5, 3, 64'h3100, 1, 6, 1));
+    ar_q.push_back(make_req(4, 3, 64'h3200, 0, 6, 1));
+    flip_ar(4, 3, 64'h3300, 0);
+    ar_q.push_back(make_req(4, 3, 64'h3400, 2, 6, 1));
+    wait_idle("toggles between domains");
+
+    // DECERR outranks the enable either way
+    flip_ar(6, 4, 64'h40_0000_0000, 1);
+    flip_ar(6, 4, 64'h80_0000_1000, 1);
+    wait_idle("toggles on DECERR");
+
+    // Random traffic with toggles on a third of the ARs
+    for (int round = 0; round < 3; round++) begin
+      random_backpressure();
+      for (int i = 0; i < 300; i++) begin
+        r = rand_req(4, 4, 8, 5);
+        if ($urandom_range(2) == 0) begin
+          r.flip_enable = 1'b1;
+          flip_count++;
+        end
+        ar_q.push_back(r);
+      end
+      queue_random(0, 150, 4, 4, 8, 5);
+      wait_idle("random toggles");
+    end
+
+    if (stat_flips != flip_count) begin
+      fail($sformatf("%0d enable toggles for %0d marked ARs", stat_flips, flip_count));
+    end
+    $display("STATS %s enable_toggles=%0d", test_name, stat_flips);
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1383,15 +1458,16 @@ module tb_hz_axi_front;
     end
 
     case (test_name)
-      "t_basic":       t_basic();
-      "t_bursts":      t_bursts();
-      "t_errors":      t_errors();
-      "t_random":      t_random();
-      "t_reset":       t_reset();
-      "t_id_order":    t_id_order();
-      "t_domain_full": t_domain_full();
-      "t_long_burst":  t_long_burst();
-      default:         fail($sformatf("unknown test %s", test_name));
+      "t_basic":         t_basic();
+      "t_bursts":        t_bursts();
+      "t_errors":        t_errors();
+      "t_random":        t_random();
+      "t_reset":         t_reset();
+      "t_id_order":      t_id_order();
+      "t_domain_full":   t_domain_full();
+      "t_long_burst":    t_long_burst();
+      "t_enable_change": t_enable_change();
+      default:           fail($sformatf("unknown test %s", test_name));
     endcase
 
     $display("STATS %s r_beats=%0d w_beats=%0d err_w_beats=%0d long=%0d promised_aw=%0d cycles=%0d",
