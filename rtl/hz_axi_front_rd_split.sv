@@ -55,6 +55,7 @@ module hz_axi_front_rd_split
   logic         [   AXI_LEN_W-1:0] ar_len_r;
   logic         [      SIZE_W-1:0] ar_size_r;
   logic         [             1:0] ar_burst_r;
+  logic                            ar_enable_r;
 
   // Slot contents
   burst_t       [NUM_AR_SLOTS-1:0] slot_r;
@@ -106,12 +107,13 @@ module hz_axi_front_rd_split
 
   always_ff @(posedge i_clk) begin
     if (ar_accept) begin
-      ar_slot_r  <= {ar_domain, wr_ptr_r[ar_domain]};
-      ar_id_r    <= i_axi_arid;
-      ar_addr_r  <= i_axi_araddr;
-      ar_len_r   <= i_axi_arlen;
-      ar_size_r  <= i_axi_arsize;
-      ar_burst_r <= i_axi_arburst;
+      ar_slot_r   <= {ar_domain, wr_ptr_r[ar_domain]};
+      ar_id_r     <= i_axi_arid;
+      ar_addr_r   <= i_axi_araddr;
+      ar_len_r    <= i_axi_arlen;
+      ar_size_r   <= i_axi_arsize;
+      ar_burst_r  <= i_axi_arburst;
+      ar_enable_r <= i_dom_enable[ar_domain];
     end
   end
 
@@ -129,8 +131,7 @@ module hz_axi_front_rd_split
     ar_burst_new.size = ar_size_r;
     ar_burst_new.burst = ar_burst_r;
     ar_burst_new.wrap_log = wrap_log(ar_len_r[3:1]);
-    ar_burst_new.resp = burst_resp(ar_addr_r, ar_len_r, ar_size_r, ar_burst_r,
-                                   i_dom_enable[ar_slot_r[AR_SLOT_IDX_W-1:SLOT_W]]);
+    ar_burst_new.resp = burst_resp(ar_addr_r, ar_len_r, ar_size_r, ar_burst_r, ar_enable_r);
   end
 
   // The youngest unsplit AR of the same ID is the predecessor. One in the same
@@ -311,6 +312,16 @@ module hz_axi_front_rd_split
                                         !slot_wait_r[split_slot]);
   a_no_reset_ready :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_axi_arready);
+
+  // Read response from the handshake cycle
+  logic [1:0] accept_resp;
+  assign accept_resp = burst_resp(
+      i_axi_araddr, i_axi_arlen, i_axi_arsize, i_axi_arburst, i_dom_enable[ar_domain]
+  );
+  a_new_resp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_accept |=> ar_burst_new.resp == $past(
+      accept_resp
+  ));
 
   // Same-ID order: the waited-on slot is always still live
   for (genvar s = 0; s < NUM_AR_SLOTS; s++) begin : g_slot_assert
