@@ -586,7 +586,8 @@ Offset   Name          Type    Reset       Fields
 +0x00    DOM_CTRL      SH      0x0101      [0] ENABLE, [15:8] WEIGHT
 +0x04    DOM_CAPS      SH      0x0810      [6:0] RD_CAP (16), [13:8] WR_CAP (8)
 +0x08    DOM_BUDGET    SH      0x0         [7:0] activations per bank per interval, 0 = none
-+0x0C    DOM_STARVE    SH      0x400       [15:0] starvation threshold in cycles
++0x0C    DOM_STARVE    SH      0x400       [15:0] starvation threshold in cycles, counted
+                                           in ticks of 16 cycles (Scheduler, 7.1)
 +0x10    DOM_PRD       SH      see text    [7:0] QUOTA (1), periodic ACTs per bank per RFM
                                            period, 0 is stored as 1, [18:16] PHASE
                                            (d modulo 4), see 6.7

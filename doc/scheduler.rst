@@ -370,8 +370,14 @@ below 3.
 --------
 
 An entry is starving once it has waited past its domain's threshold (``starving`` from the queue,
-which is never set on a throttled entry). Starving entries are served one at a time across both
-queues and all banks through ``hz_sched_head``, which names one entry, the head.
+which is never set on a throttled entry). The queue counts the wait in ticks of 16 cycles of one
+free-running counter, which keeps the wait of an entry to 13 bits. A new entry is given
+STARVE / 16 + 2 ticks (integer division) and turns starving in the cycle after the last of them.
+The first tick may come in any of the 16 cycles after the entry is written, so the entry turns
+starving more than STARVE cycles and at most STARVE + 32 cycles after it is written. The 32 cycles
+are the LAG term of the bound (section 7.2). An entry never waits longer than a newer entry of its
+block behind it. Starving entries are served one at a time across both queues and all banks
+through ``hz_sched_head``, which names one entry, the head.
 
 The head is chosen in two registered steps. The first takes the oldest live starving entry of each
 queue with its age matrix, leaving out the head itself and every entry whose column command is on
@@ -425,50 +431,58 @@ is rounded up to whole cycles, and the values are those of the reset timing set.
 
 .. code-block:: text
 
-   BOUND(d) = STARVE(d) + START + (RQ_DEPTH + WQ_DEPTH) * ENTRY + MAINT + ABO
+   BOUND(d) = STARVE(d) + LAG + START + (RQ_DEPTH + WQ_DEPTH) * ENTRY + MAINT + ABO
 
-   ENTRY = max(TURN, ROW) + 1                              = 44 + 1                 =  45
-   TURN  = MODE_HOLD + 6 + (CWL + 8 + tWTR_L)              = 16 + 6 + 10            =  32
-   ROW   = 15 + (CWL + 8 + tWR) + tRP + tRCD               = 15 + 17 + 6 + 6        =  44
-   START = 2
-   MAINT = (CWL + 8 + tWR) + BLOCK_COVER + tRP + tRFC1     = 17 + 3 + 6 + 104       = 130
-   ABO   = 63 + (CWL + 8 + tWR) + 255 + tRP + 4 * tRFM     = 63 + 17 + 255 + 6 + 492 = 833
+   LAG      = 32
+   START    = 2
+   ENTRY    = max(TURN, ROW) + 1                                = 54 + 1                   =  55
+   TURN     = MODE_HOLD + 6 + (CWL + 8 + tWTR_L)                = 16 + 6 + 10              =  32
+   ROW      = 13 + ACT_LOSS + COL_LOSS + (CWL + 8 + tWR)
+              + tRP + tRCD                                      = 13 + 5 + 7 + 17 + 6 + 6  =  54
+   ACT_LOSS = max(1, tRRD_L, tFAW)                              = max(1, 2, 5)             =   5
+   COL_LOSS = max(3, tCCD_L_WR)                                 = max(3, 7)                =   7
+   MAINT    = (CWL + 8 + tWR) + BLOCK_COVER + tRP + tRFC1       = 17 + 3 + 6 + 104         = 130
+   ABO      = 63 + (CWL + 8 + tWR) + 255 + tRP + 4 * tRFM       = 63 + 17 + 255 + 6 + 492  = 833
+
+LAG pays for the tick count of the queue, because an entry turns starving up to 32 cycles after
+its threshold has passed (section 7.1). START covers the two steps of the head after the entry
+starts starving. From then on the heads follow each other without a gap.
 
 ENTRY is the time from the first cycle of one head to the first cycle of the next, which follows
-its column grant by one cycle. ROW covers a head that misses while a column command of another entry
-to its bank is in flight. Stage 1 holds its PRE for 3 cycles until that command is on the bus,
-then the PRE, the ACT and the column command take 4 cycles each from stage 1 to the entry state or
-the grant, one cycle is lost when the previous ACT grant masks the ACT by its bank group, and one
-when the previous column grant masks the column command (section 3.2). TURN covers a head of the
-other direction. The direction may have switched just before the head was known, so the switch to
-the head's direction waits for MODE_HOLD, then 3 cycles pass until the last column command of the
-old direction is on the bus, one is lost to the previous column grant and 2 pass to the grant. The
-two run at the same time, because the head's row commands do not depend on the direction.
+its column grant by one cycle. ROW covers a head that misses while a column command of another
+entry to its bank is in flight. Stage 1 holds its PRE for 3 cycles until that command is on the
+bus, the PRE and the ACT then take 4 cycles each from stage 1 to the entry state, and the column
+command takes 2 cycles to its grant. ACT_LOSS pays for an ACT of another entry granted just before
+the head's own. It masks the head's ACT for one cycle by its bank group, or for tRRD_L or tFAW
+when these are longer. COL_LOSS pays for a column command of another entry granted in the cycle in
+which the head's could be. After a write, stage 1 holds every write to the same bank group for
+three cycles (section 4), and the DRAM holds it for tCCD_L_WR. The DRAM rules of the closing write,
+tRP and tRCD follow. TURN covers a head of the other direction. The direction may have switched
+just before the head was known, so the switch to the head's direction waits for MODE_HOLD, then 3
+cycles pass until the last column command of the old direction is on the bus, one is lost to the
+previous column grant and 2 pass to the grant. The two run at the same time, because the head's
+row commands do not depend on the direction.
 
-START covers the two steps of the head after the entry starts starving. From then on the heads
-follow each other without a gap. Each entry other than the waiting one is the head at most once
-before it, because a head that has been served leaves its slot to a younger entry, and an entry
-younger than the waiting one is chosen only while the waiting one is not yet seen by the first
-step. The waiting entry is therefore served within START + (RQ_DEPTH + WQ_DEPTH) * ENTRY cycles of
-starving. At the reset values the service term is 4320 cycles, so the bound is 6309 cycles for the
-default threshold of 1024, and ``a_starve_bound`` in ``hz_sched`` checks it per domain in
-simulation.
+Each entry other than the waiting one is charged one ENTRY before it is served. An entry is the
+head at most once before the waiting one, because a head that has been served leaves its slot to a
+younger entry, and an entry younger than the waiting one is chosen only while the waiting one is
+not yet seen by the first step. Another starving entry keeps class 0 of the column pick and wins
+it against the head when it is older. The cycles that the head loses to that grant are charged to
+the older entry, not to the head. The grant serves that entry, so it never becomes the head and
+its own ENTRY is not spent otherwise. The waiting entry is therefore served within
+START + (RQ_DEPTH + WQ_DEPTH) * ENTRY cycles of starving.
 
-The terms are meant as upper bounds. The DRAM rules of ROW and TURN are added to the pipeline
-cycles, although stage 1 waits for the previous command and for the rule at the same time. A new
-head that finds its row closed by a command on the bus in its first cycle (section 7.1) needs an
-ACT and its column command, which ROW covers.
+At the reset values the service term LAG + START + (RQ_DEPTH + WQ_DEPTH) * ENTRY + MAINT + ABO is
+6277 cycles, so the bound is 7301 cycles for the default threshold of 1024. ``a_starve_bound`` in
+``hz_sched`` checks it per domain in simulation, from the cycle in which the entry is pending.
 
-ROW counts one cycle lost to the previous column grant, but a head can lose more there. Another
-starving entry keeps class 0 of the column pick and wins it when it is older, and after a write
-stage 1 holds every write to the same bank group for three cycles (section 4). A write head
-therefore loses up to four cycles to each write of another entry to its bank group that is granted
-in the cycle in which its own could be, and the formal harness finds a head that takes more than
-ENTRY (Formal verification, section 4.2). At the full size the head's write also waits for
-tCCD_L_WR (7 cycles) after such a write, and its ACT can wait for tRRD_L or tFAW after the ACTs of
-other entries, where ROW counts one cycle. Whether the DRAM rules that ROW adds to the pipeline
-cycles make up for these losses has not been analysed, so the bound is not shown to hold for a
-wait behind such heads.
+The terms are upper bounds. The DRAM rules of ROW and TURN are added to the pipeline cycles,
+although stage 1 waits for the previous command and for the rule at the same time, and ACT_LOSS
+and COL_LOSS take the longest rule that can hold the command, not the sum. A new head that finds
+its row closed by a command on the bus in its first cycle (section 7.1) needs an ACT and its
+column command, which ROW covers. The formal harness checks the bound and the charge of older
+entries with every DRAM rule at 0 (Formal verification, section 4.2). The DRAM rules in ACT_LOSS
+and COL_LOSS rest on the argument above and on ``a_starve_bound`` in the top-level tests only.
 
 A throttled entry is outside the bound until its next interval, so its wait restarts when the
 throttle is released. The time in which its rank or bank is blocked for maintenance or an ABO
@@ -482,21 +496,24 @@ of the older entry of its block that it waits for, which is bounded by that entr
 
 The scheduler harness of the formal verification document counts the wait of a starving entry in
 cooperative cycles only, in which every bank is ready for every command that its state allows and
-nothing is throttled or blocked. STARVE, MAINT, ABO and every DRAM rule are then 0, and the bound
-for N live entries is START + N x ENTRY. The harness counts the cycles from the first cooperative
-cycle in which the entry is starving up to and including its column grant, and ``WAIT_BOUND`` is
-the largest count that the bound allows. The terms are listed below.
+nothing is throttled or blocked. STARVE, MAINT, ABO and every DRAM rule are then 0. LAG is 0 as
+well, because the harness environment sets ``starving`` exactly at the threshold in place of the
+tick count of the queue. The bound for N live entries is therefore START + N x ENTRY. The harness
+counts the cycles from the first cooperative cycle in which the entry is starving up to and
+including its column grant, and ``WAIT_BOUND`` is the largest count that the bound allows. The
+terms are listed below.
 
 .. code-block:: text
 
-   WAIT_BOUND = START + (RQ_SLOTS + WQ_SLOTS) * ENTRY
+   WAIT_BOUND = LAG + START + (RQ_SLOTS + WQ_SLOTS) * ENTRY
    ENTRY      = max(TURN, ROW) + 1
    TURN       = MODE_HOLD + 6
-   ROW        = 15
+   ROW        = 13 + 1 + 3 = 17
    START      = 2
+   LAG        = 0
 
 The table below gives the value at the harness hold time (``MODE_HOLD`` = 4), where TURN is 10 and
-ENTRY is 16. The thresholds ``STARVE_0`` and ``STARVE_1`` and the number of banks ``BANKS_FV`` do
+ENTRY is 18. The thresholds ``STARVE_0`` and ``STARVE_1`` and the number of banks ``BANKS_FV`` do
 not enter the bound.
 
 .. list-table::
@@ -508,21 +525,20 @@ not enter the bound.
      - ``WAIT_BOUND``
    * - 1 read, 1 write
      - 2
-     - 34
+     - 38
    * - 2 reads, 1 write
      - 3
-     - 50
+     - 56
    * - 3 reads, 2 writes
      - 5
-     - 82
+     - 92
 
 The bound is reached only when enough entries are live. Every cycle that ROW adds to the pipeline
 of a head is caused by another entry: a row of another entry left open in the head's bank, an ACT
 or column command to that bank granted just before the head is known, and an ACT and a column
 command of other entries that mask the head's own. At the two small harness sizes the waiting
 entry and the heads take most of the live entries, so the longest waits stay well below
-``WAIT_BOUND`` (Formal verification, section 4.2). ENTRY cannot be made smaller to close the gap,
-because a single head of the default harness already takes more than ENTRY.
+``WAIT_BOUND`` (Formal verification, section 4.2).
 
 7.3 Periodic mode
 -----------------

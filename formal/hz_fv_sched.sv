@@ -5,17 +5,18 @@
 module hz_fv_sched
   import hz_pkg::*;
 #(
-    parameter int WAIT_BOUND = 0,     // S4 bound in cooperative cycles, 0 takes the service bound
-    parameter bit WAIT_CHECK = 1'b1,
-    parameter bit WAIT_REACH = 1'b0,  // the only check is for a wait one cycle short of the bound
-    parameter bit HEAD_CHECK = 1'b0,  // every head is granted within ENTRY cooperative cycles
-    parameter int MODE_HOLD  = 4,
-    parameter int RQ_SLOTS   = 3,     // live read entries, 1 to 3
-    parameter int WQ_SLOTS   = 2,     // live write entries, 1 or 2
-    parameter int BANKS_FV   = 4,     // banks in use, 1, 2 or 4
-    parameter int STARVE_0   = 4,     // thresholds of domains 0 and 1, cycles after enqueue
-    parameter int STARVE_1   = 7,
-    parameter bit ENV_RULES  = 1'b0   // urgent writes and interval starts as the units give them
+    parameter int WAIT_BOUND  = 0,     // S4 bound in cooperative cycles, 0 takes the service bound
+    parameter bit WAIT_CHECK  = 1'b1,
+    parameter bit WAIT_REACH  = 1'b0,  // the only check is for a wait one cycle short of the bound
+    parameter bit HEAD_CHECK  = 1'b0,  // every head is granted within ENTRY cooperative cycles
+    parameter bit HEAD_CHARGE = 1'b0,  // as HEAD_CHECK, plus 4 per grant of another starving entry
+    parameter int MODE_HOLD   = 4,
+    parameter int RQ_SLOTS    = 3,     // live read entries, 1 to 3
+    parameter int WQ_SLOTS    = 2,     // live write entries, 1 or 2
+    parameter int BANKS_FV    = 4,     // banks in use, 1, 2 or 4
+    parameter int STARVE_0    = 4,     // thresholds of domains 0 and 1, cycles after enqueue
+    parameter int STARVE_1    = 7,
+    parameter bit ENV_RULES   = 1'b0   // urgent writes and interval starts as the units give them
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -64,12 +65,16 @@ module hz_fv_sched
 
   // Service bound of the scheduler specification at the harness size. Every
   // DRAM rule is 0 cycles, because the wait counts only cycles in which every
-  // bank is ready.
+  // bank is ready. LAG is 0 because starving is set at the threshold here.
   localparam int TURN_CYCLES    = MODE_HOLD + 6;
-  localparam int ROW_CYCLES     = 15;
+  localparam int ROW_PIPE       = 13;
+  localparam int ACT_LOSS       = 1;
+  localparam int COL_LOSS       = 3;
+  localparam int ROW_CYCLES     = ROW_PIPE + ACT_LOSS + COL_LOSS;
   localparam int START_CYCLES   = 2;
+  localparam int LAG_CYCLES     = 0;
   localparam int ENTRY_CYCLES   = ((TURN_CYCLES > ROW_CYCLES) ? TURN_CYCLES : ROW_CYCLES) + 1;
-  localparam int SERVICE_CYCLES = START_CYCLES + SLOTS * ENTRY_CYCLES;
+  localparam int SERVICE_CYCLES = LAG_CYCLES + START_CYCLES + SLOTS * ENTRY_CYCLES;
   localparam int WAIT_LIMIT     = (WAIT_BOUND > 0) ? WAIT_BOUND : SERVICE_CYCLES;
   localparam int WAIT_W         = $clog2(WAIT_LIMIT + 1);
 
@@ -516,6 +521,9 @@ module hz_fv_sched
   logic [RQ_DEPTH-1:0] head_rq_r;
   logic [WQ_DEPTH-1:0] head_wq_r;
   logic [  WAIT_W-1:0] head_wait_r;
+  logic [   SLOTS-1:0] head_slot;
+  logic                head_lost;
+  logic [  WAIT_W-1:0] head_charge_r;
 
   assign head_valid = u_sched.u_head.valid_r;
   assign head_same  = (u_sched.u_head.rq_head_r == head_rq_r) &&
@@ -538,6 +546,27 @@ module hz_fv_sched
       head_wait_r <= WAIT_W'(1);
     end else if (head_wait_r != '1) begin
       head_wait_r <= head_wait_r + 1'b1;
+    end
+  end
+
+  // Column grants of other starving entries while one head is held. Each
+  // costs the head the grant cycle and the write hold of stage 1.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      head_slot[s] = slot_write(s) ? u_sched.u_head.wq_head_r[slot_index(s)] :
+                                     u_sched.u_head.rq_head_r[slot_index(s)];
+    end
+  end
+
+  assign head_lost = |(col_grant_slot & starving & ~head_slot);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !coop || !head_valid) begin
+      head_charge_r <= '0;
+    end else if (!head_same) begin
+      head_charge_r <= WAIT_W'(head_lost);
+    end else if (head_lost && (head_charge_r != '1)) begin
+      head_charge_r <= head_charge_r + 1'b1;
     end
   end
 
@@ -576,6 +605,13 @@ module hz_fv_sched
   always_ff @(posedge i_clk) begin
     if (i_rst_n && HEAD_CHECK && coop && head_valid && head_same) begin
       a_head_bound_imm : assert (int'(head_wait_r) < ENTRY_CYCLES);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && HEAD_CHARGE && coop && head_valid && head_same) begin
+      a_head_charged_imm :
+      assert (int'(head_wait_r) < ENTRY_CYCLES + (COL_LOSS + 1) * int'(head_charge_r));
     end
   end
 

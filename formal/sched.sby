@@ -17,6 +17,7 @@ wait3_max   zero
 wait3_long  zero
 wait3_pdr   zero
 head        zero
+head_charge zero
 
 [options]
 cover: mode cover
@@ -32,15 +33,15 @@ wait_long: expect fail
 wait_reach: vcd_sim on
 wait_long: vcd_sim on
 wait_pdr: mode prove
-# The depth exceeds the longest threshold (7) plus the bound of 50, so that
+# The depth exceeds the longest threshold (7) plus the bound of 56, so that
 # every wait up to the bound starts and ends inside it
 wait3: mode bmc
-wait3: depth 58
+wait3: depth 64
 wait3: vcd_sim on
 # The cover is an assertion that must fail, because abc bmc3 decides it
 # within the task limit, where smtbmc with yices ran out of time
 wait3_cover: mode bmc
-wait3_cover: depth 58
+wait3_cover: depth 64
 wait3_cover: expect fail
 wait3_cover: vcd_sim on
 wait3_max: mode bmc
@@ -53,6 +54,9 @@ wait3_pdr: mode prove
 head: mode bmc
 head: depth 30
 head: vcd_sim on
+head_charge: mode bmc
+head_charge: depth 30
+head_charge: vcd_sim on
 
 [engines]
 cover: smtbmc yices
@@ -66,6 +70,7 @@ wait3_max: abc scorr; dc2; bmc3
 wait3_long: abc scorr; dc2; bmc3
 wait3_pdr: abc scorr; dc2; pdr
 head: abc scorr; dc2; bmc3
+head_charge: abc scorr; dc2; bmc3
 
 [script]
 grants: read_slang -D SYNTHESIS -D YOSYS -G WAIT_CHECK=0 -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
@@ -88,6 +93,9 @@ wait3_long: read_slang -D SYNTHESIS -D YOSYS -G RQ_SLOTS=2 -G WQ_SLOTS=1 -G BANK
 wait3_pdr: read_slang -D SYNTHESIS -D YOSYS -G RQ_SLOTS=2 -G WQ_SLOTS=1 -G BANKS_FV=2 -G ENV_RULES=1 -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
 # Every head of the default harness is granted within ENTRY cycles
 head: read_slang -D SYNTHESIS -D YOSYS -G ENV_RULES=1 -G WAIT_CHECK=0 -G HEAD_CHECK=1 -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
+# The same, with the cycles lost to grants of other starving entries charged
+# to those entries
+head_charge: read_slang -D SYNTHESIS -D YOSYS -G ENV_RULES=1 -G WAIT_CHECK=0 -G HEAD_CHARGE=1 -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
 cover: read_slang -D SYNTHESIS -D YOSYS -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
 wait_pdr: read_slang -D SYNTHESIS -D YOSYS -f rtl/hz_ddr5_mc.f formal/hz_fv_sched.sv --top hz_fv_sched
 prep -top hz_fv_sched

@@ -448,28 +448,42 @@ module hz_sched
     return (nck + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE;
   endfunction
 
+  function automatic int max_of(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
   // Starvation bound of domain d, in cycles, at the reset timing set
-  //   starve[d] + START + (RQ_DEPTH + WQ_DEPTH) * ENTRY + MAINT + ABO
+  //   starve[d] + LAG + START + (RQ_DEPTH + WQ_DEPTH) * ENTRY + MAINT + ABO
+  //   LAG   = queue tick lag, starving at most 32 cycles past the threshold
+  //   START = head steps after the entry starts starving
   //   ENTRY = max(TURN, ROW) + 1, one head to the next
   //   TURN  = MODE_HOLD + 6 + (CWL + 8 + tWTR_L)
-  //   ROW   = 15 + (CWL + 8 + tWR) + tRP + tRCD
-  //   START = head steps after the entry starts starving
+  //   ROW   = 13 + ACT loss + column loss + (CWL + 8 + tWR) + tRP + tRCD
+  //   ACT loss    = max(1, tRRD_L, tFAW)
+  //   column loss = max(3, tCCD_L_WR)
   //   MAINT = (CWL + 8 + tWR) + BLOCK_COVER + tRP + tRFC1, one drain and REFab
   //   ABO   = stop bound + drain + settle + tRP + four tRFM, one episode
+  localparam int LAG_CYCLES = 32;
   localparam int START_CYCLES = 2;
   localparam int TURN_PIPE = 6;
-  localparam int ROW_PIPE = 15;
+  localparam int ROW_PIPE = 13;
+  localparam int ACT_LOSS_MIN = 1;
+  localparam int COL_LOSS_MIN = 3;
+  localparam int RRD_L_CYCLES = nck_to_cycles(int'(TIMING_RESET.t_rrd_l));
+  localparam int FAW_CYCLES = nck_to_cycles(int'(TIMING_RESET.t_faw));
+  localparam int CCD_L_WR_CYCLES = nck_to_cycles(int'(TIMING_RESET.t_ccd_l_wr));
+  localparam int RP_CYCLES = nck_to_cycles(int'(TIMING_RESET.t_rp));
+  localparam int RCD_CYCLES = nck_to_cycles(int'(TIMING_RESET.t_rcd));
+  localparam int ACT_LOSS_CYCLES = max_of(ACT_LOSS_MIN, max_of(RRD_L_CYCLES, FAW_CYCLES));
+  localparam int COL_LOSS_CYCLES = max_of(COL_LOSS_MIN, CCD_L_WR_CYCLES);
   localparam int DRAIN_CYCLES = nck_to_cycles(
     int'(TIMING_RESET.t_cwl) + NCK_PER_CYCLE + int'(TIMING_RESET.t_wr)
   );
   localparam int TURN_CYCLES = MODE_HOLD + TURN_PIPE + nck_to_cycles(
     int'(TIMING_RESET.t_cwl) + NCK_PER_CYCLE + int'(TIMING_RESET.t_wtr_l)
   );
-  localparam int ROW_CYCLES = ROW_PIPE + DRAIN_CYCLES + nck_to_cycles(
-    int'(TIMING_RESET.t_rp)
-  ) + nck_to_cycles(
-    int'(TIMING_RESET.t_rcd)
-  );
+  localparam int ROW_CYCLES = ROW_PIPE + ACT_LOSS_CYCLES + COL_LOSS_CYCLES + DRAIN_CYCLES +
+                              RP_CYCLES + RCD_CYCLES;
   localparam int ENTRY_CYCLES = ((TURN_CYCLES > ROW_CYCLES) ? TURN_CYCLES : ROW_CYCLES) + 1;
   localparam int MAINT_CYCLES = DRAIN_CYCLES + BLOCK_COVER + nck_to_cycles(
     int'(TIMING_RESET.t_rp)
@@ -481,7 +495,8 @@ module hz_sched
   ) + 4 * nck_to_cycles(
     int'(TIMING_RESET.t_rfm)
   );
-  localparam int unsigned SERVICE_CYCLES = START_CYCLES + (RQ_DEPTH + WQ_DEPTH) * ENTRY_CYCLES +
+  localparam int unsigned SERVICE_CYCLES = LAG_CYCLES + START_CYCLES +
+                                           (RQ_DEPTH + WQ_DEPTH) * ENTRY_CYCLES +
                                            MAINT_CYCLES + ABO_CYCLES;
 
   // Wait of every pending entry. It restarts in every cycle in which the entry

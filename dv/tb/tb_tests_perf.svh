@@ -581,24 +581,34 @@ function automatic int unsigned perf_cycles_of(int unsigned nck);
   return (nck + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE;
 endfunction
 
+function automatic int unsigned perf_max(int unsigned a, int unsigned b);
+  return (a > b) ? a : b;
+endfunction
+
 // Service term of the starvation bound, from the terms of the scheduler
 // specification at the programmed timing
 function automatic int unsigned perf_service_term();
   int unsigned write_close;
+  int unsigned act_loss;
+  int unsigned col_loss;
   int unsigned turn;
   int unsigned row;
   int unsigned entry;
   int unsigned maint;
   int unsigned abo;
   write_close = perf_cycles_of(cfg_timing.t_cwl + NCK_PER_CYCLE + cfg_timing.t_wr);
+  act_loss    = perf_max(1, perf_max(perf_cycles_of(cfg_timing.t_rrd_l),
+                                      perf_cycles_of(cfg_timing.t_faw)));
+  col_loss    = perf_max(3, perf_cycles_of(cfg_timing.t_ccd_l_wr));
   turn  = PERF_MODE_HOLD + 6 + perf_cycles_of(cfg_timing.t_cwl + NCK_PER_CYCLE + cfg_timing.t_wtr_l);
-  row   = 15 + write_close + perf_cycles_of(cfg_timing.t_rp) + perf_cycles_of(cfg_timing.t_rcd);
+  row   = 13 + act_loss + col_loss + write_close + perf_cycles_of(cfg_timing.t_rp) +
+      perf_cycles_of(cfg_timing.t_rcd);
   entry = ((turn > row) ? turn : row) + 1;
   maint = write_close + BLOCK_COVER + perf_cycles_of(cfg_timing.t_rp) +
       perf_cycles_of(cfg_timing.t_rfc1);
   abo   = 63 + write_close + 255 + perf_cycles_of(cfg_timing.t_rp) +
       4 * perf_cycles_of(cfg_timing.t_rfm);
-  return 2 + (RQ_DEPTH + WQ_DEPTH) * entry + maint + abo;
+  return 32 + 2 + (RQ_DEPTH + WQ_DEPTH) * entry + maint + abo;
 endfunction
 
 function automatic int unsigned perf_bound(int unsigned domain);
