@@ -59,27 +59,28 @@ done. ``hz_sched`` runs with a direction hold time (``MODE_HOLD``) of 4 cycles i
 that the traces of S4 stay short.
 
 The harness parameters below set its size. The starvation tasks of section 4.2 use the values of
-the last two columns, ``sched:wait3_cover`` sets ``WAIT_REACH``, and ``sched:head`` sets
-``HEAD_CHECK`` on the default harness.
+the last two columns, ``sched:wait3_cover`` sets ``WAIT_REACH``, and ``sched:head`` and
+``sched:head_charge`` set ``HEAD_CHECK`` and ``HEAD_CHARGE`` on the default harness.
 
-==============  ========================================  =======  ==============  ===============
-Parameter       Meaning                                   Default  ``sched:wait``  ``sched:wait3``
-==============  ========================================  =======  ==============  ===============
-``RQ_SLOTS``    live read entries (1 to 3)                3        1               2
-``WQ_SLOTS``    live write entries (1 or 2)               2        1               1
-``BANKS_FV``    banks in use, first ones of the list      4        2               2
-``STARVE_0``    threshold of domain 0, cycles             4        4               4
-``STARVE_1``    threshold of domain 1, cycles             7        7               7
-``MODE_HOLD``   direction hold time, cycles               4        4               4
-``WAIT_BOUND``  S4 bound, cooperative cycles (section     82       34              50
-                4.2)
-``WAIT_REACH``  the only check is that no wait is one     0        0               0
-                cycle short of the bound, which the task
-                expects to fail
-``HEAD_CHECK``  check S5                                  0        0               0
-``ENV_RULES``   urgent writes and interval starts as      0        0               1
-                the queue and the refresh unit give them
-==============  ========================================  =======  ==============  ===============
+===============  ========================================  =======  ==============  ===============
+Parameter        Meaning                                   Default  ``sched:wait``  ``sched:wait3``
+===============  ========================================  =======  ==============  ===============
+``RQ_SLOTS``     live read entries (1 to 3)                3        1               2
+``WQ_SLOTS``     live write entries (1 or 2)               2        1               1
+``BANKS_FV``     banks in use, first ones of the list      4        2               2
+``STARVE_0``     threshold of domain 0, cycles             4        4               4
+``STARVE_1``     threshold of domain 1, cycles             7        7               7
+``MODE_HOLD``    direction hold time, cycles               4        4               4
+``WAIT_BOUND``   S4 bound, cooperative cycles (section     92       38              56
+                 4.2)
+``WAIT_REACH``   the only check is that no wait is one     0        0               0
+                 cycle short of the bound, which the task
+                 expects to fail
+``HEAD_CHECK``   check S5                                  0        0               0
+``HEAD_CHARGE``  check S6                                  0        0               0
+``ENV_RULES``    urgent writes and interval starts as      0        0               1
+                 the queue and the refresh unit give them
+===============  ========================================  =======  ==============  ===============
 
 With fewer slots the first slots of a queue take indices 0, 1 and so on, and the last slot still
 takes the last index of its queue (15 and 7 at the small build). A single slot takes index 0.
@@ -102,7 +103,7 @@ with them holds for the controller.
 ============
 
 The following table gives each property with the names of its immediate assertion (for Yosys) and
-its concurrent assertion (for Verilator). F1 to F3 are carried by ``hz_fv_alert_rfm`` and S1 to S5
+its concurrent assertion (for Verilator). F1 to F3 are carried by ``hz_fv_alert_rfm`` and S1 to S6
 by ``hz_fv_sched``.
 
 ====  ======================================================  ============================  ==========================
@@ -135,11 +136,15 @@ S5    The head of ``hz_sched`` is granted its column command  ``a_head_bound_imm
       within ENTRY cooperative cycles in a row, counted
       from its first cycle up to and including the grant,
       which is the term of the S4 bound for one entry.
+S6    As S5, with 4 more cycles allowed for each column       ``a_head_charged_imm``        none
+      grant to another starving entry while the head is
+      held, which the S4 bound charges to that entry.
 ====  ======================================================  ============================  ==========================
 
-The concurrent assertions of F1 to F3 sit in ``g_sva[b]``, one copy per stop bound, and those of
-S4 in ``g_sva[s]``, one copy per live entry. S5 reads the head register of ``hz_sched_head`` by its
-hierarchical name and is checked only by SymbiYosys with ``HEAD_CHECK`` set.
+The concurrent assertions of F1 to F3 sit in ``g_sva[b]``, one copy per stop bound, and those of S4
+in ``g_sva[s]``, one copy per live entry. S5 and S6 read the head register of ``hz_sched_head`` by
+its hierarchical name and are checked only by SymbiYosys, with ``HEAD_CHECK`` and ``HEAD_CHARGE``
+set.
 
 The bound of F1 and F2 is the budget of the specification with the scaled timing set of section 3:
 3 cycles for the synchronizer and the detection register, 4 for the block to pass the grants in
@@ -196,19 +201,20 @@ for ``make test``, whether a failed task is named in it. The script runs each ta
 ``.sby`` file with the small build define. For the cover tasks the copy also turns off the VCD
 traces, which take minutes per cover point for the whole harness. The witness files remain.
 
-CI runs ``sched:wait3``, ``alert_rfm:cover``, ``sched:wait3_cover``, ``alert_rfm:bmc_free``,
-``sched:wait``, ``sched:prove``, ``sched:head`` and ``sched:wait_reach`` with the harness
-simulations, longest first. The fixed stop bound tasks ``bmc_b0``, ``bmc_b3`` and ``bmc_b7`` are
-not run by default, because ``bmc_free`` checks every bound from 0 to 7, and ``sched:bmc`` is not,
-because ``sched:prove`` proves the same properties without a bound. ``sched:wait_pdr`` is left out
-because it is not decided (section 4.2), ``sched:wait3_pdr`` because it was not decided on the
-scheduler revision before this one and was not run on this one, and ``sched:cover`` because it
-runs past the task limit. The tasks that measure the longest waits of the small harnesses
-(``sched:wait_max``, ``sched:wait_long``, ``sched:wait3_max`` and ``sched:wait3_long``, section
-4.2) are left out too, because they measure the harness rather than check the specification. All
-of them run when named in ``PROOFS``. ``sched:wait_reach``, ``sched:wait_long``,
-``sched:wait3_long`` and ``sched:wait3_cover`` set ``expect fail``, so they pass only when the
-engine returns a counterexample, and sby then returns 0, which the script reports as a pass.
+CI runs ``sched:head_charge``, ``sched:wait3``, ``alert_rfm:cover``, ``sched:wait3_cover``,
+``alert_rfm:bmc_free``, ``sched:wait``, ``sched:prove``, ``sched:head`` and ``sched:wait_reach``
+with the harness simulations, longest first. The fixed stop bound tasks ``bmc_b0``, ``bmc_b3`` and
+``bmc_b7`` are not run by default, because ``bmc_free`` checks every bound from 0 to 7, and
+``sched:bmc`` is not, because ``sched:prove`` proves the same properties without a bound.
+``sched:wait_pdr`` is left out because it is not decided (section 4.2), ``sched:wait3_pdr`` because
+it was not decided on the scheduler revision before this one and was not run on this one, and
+``sched:cover`` because it runs past the task limit. The tasks that measure the longest waits of the
+small harnesses (``sched:wait_max``, ``sched:wait_long``, ``sched:wait3_max`` and
+``sched:wait3_long``, section 4.2) are left out too, because they measure the harness rather than
+check the specification. All of them run when named in ``PROOFS``. ``sched:wait_reach``,
+``sched:wait_long``, ``sched:wait3_long`` and ``sched:wait3_cover`` set ``expect fail``, so they
+pass only when the engine returns a counterexample, and sby then returns 0, which the script reports
+as a pass.
 
 The following table gives the results and wall-clock times at the small build on this revision.
 The tasks were run by ``formal/run.sh`` in groups of one to three beside the builds and layout runs
@@ -218,22 +224,26 @@ the times are upper bounds. A BMC depth counts cycles from reset.
 ==========================  =======================  ================  =========  ========  ========
 Task                        Properties               Engine            Depth      Result    Time (s)
 ==========================  =======================  ================  =========  ========  ========
-``sched:wait3``             S4, 2 R 1 W, bound 50    abc scorr, bmc3   58         pass      525
+``sched:head_charge``       S6, default harness      abc scorr, bmc3   30         pass      468
+``sched:wait3``             S4, 2 R 1 W, bound 56    abc scorr, bmc3   64         pass      305
 ``alert_rfm:cover``         reachability             smtbmc yices      40         pass      290
-``sched:wait3_cover``       a wait of 49 cycles      abc scorr, bmc3   58         not       370
+``sched:wait3_cover``       a wait of 55 cycles      abc scorr, bmc3   64         not       719
                                                                                   reached
 ``alert_rfm:bmc_free``      F1, F2, F3, B free       abc scorr, bmc3   40         pass      361
-``sched:wait``              S4, 1 R 1 W, bound 34    abc scorr, pdr    unbounded  pass      230
+``sched:wait``              S4, 1 R 1 W, bound 38    abc scorr, pdr    unbounded  pass      75
 ``sched:prove``             S1, S2, S3               abc scorr, pdr    unbounded  pass      324
-``sched:head``              S5, default harness      abc scorr, bmc3   step 24    fail      53
+``sched:head``              S5, default harness      abc scorr, bmc3   step 27    fail      316
 ``sched:wait_reach``        S4, 1 R 1 W, bound 20    abc scorr, pdr    step 32    fail as   52
                                                                                   expected
 ==========================  =======================  ================  =========  ========  ========
 
-The rows of ``sched:wait3_cover`` and ``sched:head`` are from runs of the harness with S5 and the
-assertion form of the cover, one to three tasks at a time beside the layout runs of other work at a
-load average of about 17 to 20. On that harness ``sched:wait`` (116 s) and ``sched:wait3``
-(335 s) were rerun and passed. The other rows are from the earlier runs described below.
+The rows of ``sched:head_charge``, ``sched:wait3``, ``sched:wait3_cover``, ``sched:wait`` and
+``sched:head`` are from runs of the harness with the bound of the current scheduler specification
+(LAG, ACT_LOSS and COL_LOSS) and S6, two tasks at a time beside the layout runs of other work at a
+load average of about 17 to 18. ``sched:prove`` and ``sched:wait_reach`` do not depend on the
+bound and were not rerun on that harness. The scheduler harness simulation of section 5 was rerun
+on it and passed its 40 runs (79 s, longest cooperative wait 42 cycles against the bound of 92).
+The other rows are from the earlier runs described below.
 
 The scheduler rows were run before the stage 2 picks and grant registers of ``hz_sched`` were moved
 into ``hz_sched_grant``. On the revision with that move ``sched:prove`` (122 s), ``sched:wait``
@@ -360,48 +370,52 @@ of each harness size, and the harness computes it from ``RQ_SLOTS``, ``WQ_SLOTS`
 
 .. code-block:: text
 
-   WAIT_BOUND = START + (RQ_SLOTS + WQ_SLOTS) * ENTRY
-   ENTRY      = max(MODE_HOLD + 6, 15) + 1
+   WAIT_BOUND = LAG + START + (RQ_SLOTS + WQ_SLOTS) * ENTRY
+   ENTRY      = max(MODE_HOLD + 6, 13 + 1 + 3) + 1
    START      = 2
+   LAG        = 0
 
-At the harness hold time of 4 cycles ENTRY is 16 cycles, so the bound is 34 cycles for one read and
-one write, 50 for two reads and one write, and 82 for the default harness. The wait of an entry
-counts its cooperative cycles from the first one in which it is starving up to and including its
-column grant, and S4 fails when the count passes ``WAIT_BOUND``.
+LAG is 0 because the harness sets ``starving`` at the threshold itself. At the harness hold time of
+4 cycles ENTRY is 18 cycles, so the bound is 38 cycles for one read and one write, 56 for two reads
+and one write, and 92 for the default harness. The wait of an entry counts its cooperative cycles
+from the first one in which it is starving up to and including its column grant, and S4 fails
+when the count passes ``WAIT_BOUND``.
 
 The following table gives the S4 tasks on this revision at the small build.
 
 =====================  ========  =====  ================  =========  ==================  ========
 Task                   Entries   Bound  Engine            Depth      Result              Time (s)
 =====================  ========  =====  ================  =========  ==================  ========
-``sched:wait``         1 R, 1 W  34     abc scorr, pdr    unbounded  pass                230
-``sched:wait3``        2 R, 1 W  50     abc scorr, bmc3   58         pass                525
-``sched:wait3_cover``  2 R, 1 W  49     abc scorr, bmc3   58         not reached         370
+``sched:wait``         1 R, 1 W  38     abc scorr, pdr    unbounded  pass                75
+``sched:wait3``        2 R, 1 W  56     abc scorr, bmc3   64         pass                305
+``sched:wait3_cover``  2 R, 1 W  55     abc scorr, bmc3   64         not reached         719
 ``sched:wait_pdr``     3 R, 2 W  82     abc scorr, pdr    unbounded  not decided         2430
 =====================  ========  =====  ================  =========  ==================  ========
 
 ``sched:wait`` proves S4 without a depth on one read and one write in two banks.
 ``sched:wait3`` checks two reads and one write in two banks with ``ENV_RULES`` set, by BMC to a
-depth of 58 cycles, which exceeds the longest threshold plus the bound (57). An entry enters in
+depth of 64 cycles, which exceeds the longest threshold plus the bound (63). An entry enters in
 step 1 at the earliest and starves 4 or 7 cycles later, so every wait that could pass the bound
-from the shortest history after reset lies inside the depth. Of the 417 s of engine time, 331 s
-went to the last frame. The check covers the waits
-that start within the first 8 cycles after reset. A wait that starts after a longer history, for
-example behind entries and a direction left from an earlier stretch, is not checked.
+from the shortest history after reset lies inside the depth. Of the 295 s of engine time, 280 s
+went to the last frame. The check covers the waits that start within the first 8 cycles after
+reset. A wait that starts after a longer history, for example behind entries and a direction left
+from an earlier stretch, is not checked.
 
-``sched:wait3_cover`` looks for an entry that has waited 49 cooperative cycles without its grant,
-one short of the bound of 50, within the same 58 cycles (``WAIT_REACH`` set, ``WAIT_CHECK``
-clear). The harness asserts that no entry does, and the task expects the assertion to fail, so
-that its counterexample is the trace of the cover. ``abc bmc3`` found none within the depth, so
-the bound of 50 cycles is not reached there and the task fails. The cover task stays in ``make
-formal`` as a failing check and is listed in ``dv/known_issues.txt``, so it is reported as KNOWN
-and does not fail the run. An earlier form of the task, a cover with smtbmc and yices, was stopped
-after 2380 s on step 56 without a result.
+``sched:wait3_cover`` looks for an entry that has waited 55 cooperative cycles without its grant,
+one short of the bound of 56, within the same 64 cycles (``WAIT_REACH`` set, ``WAIT_CHECK`` clear).
+The harness asserts that no entry does, and the task expects the assertion to fail, so that its
+counterexample is the trace of the cover. ``abc bmc3`` found none within the depth (709 s of engine
+time), so the bound of 56 cycles is not reached there and the task fails. The cover task stays in
+``make formal`` as a failing check and is listed in ``dv/known_issues.txt``, so it is reported as
+KNOWN and does not fail the run. An earlier form of the task, a cover with smtbmc and yices, was
+stopped after 2380 s on step 56 without a result. The tasks at the earlier bound of 50 (depth 58)
+gave the same verdicts: ``sched:wait3`` passed and ``sched:wait3_cover`` did not reach 49 cycles.
 
 The following table gives the tasks that measure the longest wait of the two small harnesses. A
 task passes when no wait is longer than its ``WAIT_BOUND``, and a task with ``expect fail`` passes
-when one is. They were run by ``formal/run.sh`` on this revision beside the tasks above, and
-``sched:wait3_max`` with ``LIMIT`` raised to 2400 s.
+when one is. They were run by ``formal/run.sh`` before the bound was restated, and
+``sched:wait3_max`` with ``LIMIT`` raised to 2400 s. They set their own ``WAIT_BOUND``, so the
+restated bound does not change them, and they were not rerun.
 
 ====================  ========  ==============  ================  =========  ==================  ========
 Task                  Entries   ``WAIT_BOUND``  Engine            Depth      Result              Time (s)
@@ -412,11 +426,11 @@ Task                  Entries   ``WAIT_BOUND``  Engine            Depth      Res
 ``sched:wait3_long``  2 R, 1 W  40              abc scorr, bmc3   step 50    fail as expected    413
 ====================  ========  ==============  ================  =========  ==================  ========
 
-The longest wait of one read and one write is therefore 24 cycles against the bound of 34, and the
+The longest wait of one read and one write is therefore 24 cycles against the bound of 38, and the
 longest wait of two reads and one write that ends within 58 cycles of reset is 41 cycles against
-the bound of 50. ``sched:wait3_max`` covers the waits that start within the first 16 cycles after
-reset. Each cycle that the ROW term of the bound adds to the pipeline of a head is caused
-by another entry: an open row in the head's bank that no auto-precharge closes, an ACT or a column
+the bound of 56. ``sched:wait3_max`` covers the waits that start within the first 16 cycles after
+reset. Each cycle that the ROW term of the bound adds to the pipeline of a head is caused by
+another entry: an open row in the head's bank that no auto-precharge closes, an ACT or a column
 command to that bank granted just before the head was known, and an ACT and a column command of
 other entries that mask the head's own. With two or three live entries, which also include the
 waiting one, a head rarely finds all of them. In the trace of ``sched:wait3_long`` the first head,
@@ -427,15 +441,21 @@ command, and the waiting read takes 12, because the ACT of a new read to the oth
 bank group masks its own ACT. With the grant cycle and the cycle between heads these are 41
 cycles.
 
-S5 checks the term of one entry, ENTRY, for every head of the default harness. ``sched:head`` fails
-at step 24 (53 s, ``abc bmc3``): a write head is granted its column command in its 17th
-cooperative cycle, one past ENTRY. The ACT of another entry opened the head's bank to another row
-in the cycle after the first cooperative one, and a write of a new entry to the other bank of the
-head's bank group was granted one cycle before the head's own could be. Stage 1 then holds every
-write to that bank group for three cycles (scheduler specification, section 4), where ROW counts
-one lost cycle. ENTRY is therefore not an upper bound for a write head, and S4 on a harness with
-two writes does not follow from the argument of the specification. The task stays in ``make
-formal`` as a failing check and is listed in ``dv/known_issues.txt``.
+S5 checks the term of one entry, ENTRY (18 cycles), for every head of the default harness.
+``sched:head`` fails at step 27 (316 s, ``abc bmc3``): a write head is granted its column command
+in its 19th cooperative cycle. A starving write to the same bank and row, older than the head but
+throttled when the head was chosen, took the column slot in the first cycle in which the head's
+write could be granted, and stage 1 then held the head's write for three cycles (scheduler
+specification, section 4). The bound charges these four cycles to the older write (section 7.2 of
+that specification), which S5 does not do. The task stays in ``make formal`` as a failing check
+and is listed in ``dv/known_issues.txt``. On the harness with ENTRY at 16, before ACT_LOSS and
+COL_LOSS were counted, the same task failed at step 24 with a write head granted in its 17th
+cycle, which lost three cycles to the write of a new entry to its bank group.
+
+S6 makes the charge. It allows a head COL_LOSS + 1 = 4 cycles more than ENTRY for each column grant
+of another starving entry while the head is held. ``sched:head_charge`` finds no head of the default
+harness that passes this allowance within depth 30 (468 s, ``abc bmc3``). A head that is granted
+after step 30 is not checked.
 
 Before the scheduler change of this revision, S4 failed on the same harness at the earlier service
 bound of 33 cycles with waits of 40 cycles. A PRE that stage 1 had picked before any entry was the
@@ -446,13 +466,13 @@ to a bank in which the next head hits) still failed the bound of 33 at step 40. 
 and the restated bound pass.
 
 ``sched:wait_pdr`` runs S4 on the default harness (three reads, two writes, four banks, without
-``ENV_RULES``) at the bound of 82 with ``abc pdr``. It was run once, outside CI, and was not decided. It was stopped after 2430 s,
-in a later pass of ``pdr`` after it had reached frame 37, with some outputs timed out. No BMC of this harness to the depth of 90
-cycles (the threshold of 7 plus the bound of 82, plus one) was run, because a BMC of the same
-harness with ``ENV_RULES`` set at the bound of 55, on the scheduler revision before this change,
-did not finish frame 61 in 14 minutes. S4 on
-the default harness is checked only by the harness simulation of section 5 and by
-``a_starve_bound`` in the top-level tests.
+``ENV_RULES``) at the earlier bound of 82 with ``abc pdr``. It was run once, outside CI, and was not
+decided, and it was not rerun at the bound of 92. It was stopped after 2430 s, in a later pass of
+``pdr`` after it had reached frame 37, with some outputs timed out. No BMC of this harness to the
+depth of 100 cycles (the threshold of 7 plus the bound of 92, plus one) was run, because a BMC of
+the same harness with ``ENV_RULES`` set at the bound of 55, on the scheduler revision before this
+change, did not finish frame 61 in 14 minutes. S4 on the default harness is checked only by the
+harness simulation of section 5 and by ``a_starve_bound`` in the top-level tests.
 
 5 Simulation of the properties
 ==============================
@@ -477,11 +497,12 @@ The following are outside these proofs:
   (``a_rank_alert_bound``) in simulation only, the harness simulation of section 5 included,
   because it is compiled out when ``SYNTHESIS`` is defined.
 * Attribution, accounting and activation budgets of ``hz_prac``.
-* The starvation threshold itself (the queue raises ``starving``), the share credits, and the
-  DRAM timing part of the service time. S4 bounds the scheduler part only, in cooperative cycles
-  from the cycle an entry is starving.
+* The starvation threshold itself and its tick lag (the queue raises ``starving``), the share
+  credits, and the DRAM timing part of the service time. S4 bounds the scheduler part only, in
+  cooperative cycles from the cycle an entry is starving.
 * Queue traffic with more than five live entries.
-* S4 on two reads and one write beyond 58 cycles after reset, S4 on the default harness (section
-  4.2), S5 for a write head, which fails, and in any case S4 with readiness, blocks or throttles
-  that are withheld or toggled inside the wait, and the direction hold time of 16 cycles.
+* S4 on two reads and one write beyond 64 cycles after reset, S4 on the default harness (section
+  4.2), S5 for a write head, which fails, S6 beyond 30 cycles after reset, and in any case S4 with
+  readiness, blocks or throttles that are withheld or toggled inside the wait, and the direction
+  hold time of 16 cycles.
 * Per-ID order and loss or duplication in the read response path of ``hz_axi_front``.

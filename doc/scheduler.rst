@@ -477,12 +477,12 @@ At the reset values the service term LAG + START + (RQ_DEPTH + WQ_DEPTH) * ENTRY
 ``hz_sched`` checks it per domain in simulation, from the cycle in which the entry is pending.
 
 The terms are upper bounds. The DRAM rules of ROW and TURN are added to the pipeline cycles,
-although stage 1 waits for the previous command and for the rule at the same time, and ACT_LOSS
-and COL_LOSS take the longest rule that can hold the command, not the sum. A new head that finds
-its row closed by a command on the bus in its first cycle (section 7.1) needs an ACT and its
-column command, which ROW covers. The formal harness checks the bound and the charge of older
-entries with every DRAM rule at 0 (Formal verification, section 4.2). The DRAM rules in ACT_LOSS
-and COL_LOSS rest on the argument above and on ``a_starve_bound`` in the top-level tests only.
+although stage 1 waits for the previous command and for the rule at the same time. A new head that
+finds its row closed by a command on the bus in its first cycle (section 7.1) needs an ACT and its
+column command, which ROW covers. The formal harness checks the bound at two small sizes and the
+charge of other starving entries for single heads, with every DRAM rule at 0 (Formal verification,
+section 4.2). The DRAM rules in ACT_LOSS and COL_LOSS rest on the argument above and on
+``a_starve_bound`` in the top-level tests only.
 
 A throttled entry is outside the bound until its next interval, so its wait restarts when the
 throttle is released. The time in which its rank or bank is blocked for maintenance or an ABO

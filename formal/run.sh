@@ -28,7 +28,7 @@ SIZES=${SIZES:-"-D HZ_REDUCED"}
 # sched:wait_long, sched:wait3_max, sched:wait3_long) are left out as well,
 # because they measure the harness rather than check the specification. All
 # of them run on request with PROOFS, and doc/formal.rst records their state.
-PROOFS=${PROOFS:-"sched:wait3 alert_rfm:cover sched:wait3_cover alert_rfm:bmc_free sched:wait sched:prove sched:head sched:wait_reach"}
+PROOFS=${PROOFS:-"sched:head_charge sched:wait3 alert_rfm:cover sched:wait3_cover alert_rfm:bmc_free sched:wait sched:prove sched:head sched:wait_reach"}
 
 # Harness simulations with the concurrent assertions, as "harness:runs"
 SIMS=${SIMS:-"alert_rfm:40 sched:40"}
