@@ -51,9 +51,9 @@ it. Tests that fail are named with their result and are listed in dv/known_issue
        unit ``hz_sched`` direction tests, ``dir_cap_turn`` and ``dir_cap_share``. The starvation
        bound that the writer falls back on is proved by ``sched:wait`` and ``sched:wait3``
        (doc/formal.rst, section 4.2) on harnesses with one write entry. The term of a write head
-       that follows another write to its bank group, with the cycles lost to older starving
-       entries charged to them, is checked by ``sched:head_charge`` to depth 30 on the harness
-       with two write entries.
+       that follows another write to its bank group, with the cycles lost to grants of other
+       starving entries charged to them, is checked by ``sched:head_charge`` to depth 30 on the
+       harness with two write entries.
    * - R4
      - medium
      - With weights 3 and 1 and a third domain holding one blocked write, credits never reload and
@@ -304,9 +304,10 @@ the same columns as section 1.
        follow the one formula.
      - ``sched:wait`` (abc pdr, one read and one write, bound 38), ``sched:wait3`` (abc bmc3,
        depth 64, two reads and one write, bound 56), ``sched:head_charge`` (abc bmc3, depth 30,
-       every head of the default harness within its term with older entries charged),
-       ``a_starve_bound`` in every top-level test. The bound contains the tick lag of the queue
-       and the ACT and column losses of a head (doc/scheduler.rst, section 7.2).
+       every head of the default harness within its term with the grants of other starving
+       entries charged), ``a_starve_bound`` in every top-level test. The bound contains the tick
+       lag of the queue and the ACT and column losses of a head (scheduler specification, section
+       7.2).
        ``sched:wait3_cover`` finds no entry that waits 55 cycles without its grant within depth
        64, and the longest wait within depth 58 is 41 cycles (``sched:wait3_max``,
        ``sched:wait3_long``), so the bound is not shown to be tight (known issue). ``sched:head``
