@@ -568,7 +568,10 @@ the grants through an issue stage model back onto the issued bus, and checks eve
 bus against the timing rules, the bank state and the blocks. It also checks every grant (pending,
 row hit, same-block order, direction, nothing granted twice, throttle, blocks, maintenance
 reservation, enable), auto-precharge against the hits of the stage 1 cycle, row-hit-first, and the
-wait of every entry against the bound of section 7. Each test runs on seeds 1 and 2.
+wait of every entry against a service bound of its own, the threshold plus, for every entry of the
+harness, the cycles of a write, a precharge and an activation rounded up plus 4, plus 94 cycles.
+That figure is an independent estimate, not the bound of section 7.2. Each test runs on seeds 1
+and 2.
 
 .. list-table::
    :header-rows: 1
