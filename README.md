@@ -120,7 +120,7 @@ of this revision. Synthesis and layout figures of earlier revisions say which RT
 | The same without a budget (reported only) | 0.857 single reads, 0.788 bursts | none | `make test`, `hammer_nobudget` seeds 1, 2 | 2d1f23f |
 | The attacker's requests spread over rows and banks instead (reported only) | 0.912 single reads, 0.919 bursts at weight 1 against 8, 0.831 bursts at equal weights | none | `make test`, `hammer_spread` seeds 1 to 3 | 2d1f23f |
 | Share of two backlogged domains with weights 3:1 and a blocked write | 2.911 | 2.7 to 3.3 | `make test`, `shares_3to1` seeds 1, 2 | 2d1f23f |
-| Worst wait of a row-miss reader with threshold 256 beside row-hit streams | 311 to 318 cycles | within its bound of 5541 unblocked cycles (Scheduler, section 7.2) | `make test`, `starve_rowhit` seeds 1 to 6 | 2d1f23f |
+| Worst wait of a row-miss reader with threshold 256 beside row-hit streams | 311 to 318 cycles | within its bound of 6533 unblocked cycles (Scheduler, section 7.2) | `make test`, `starve_rowhit` seeds 1 to 6 | 2d1f23f |
 | Write bandwidth of a domain streaming writes at its write cap beside three random readers (reported only) | 0.027 to 0.029 of the bus, W stalled 73 to 78 cycles after its AW was taken | none | `make test`, `write_stream` seeds 1 to 6 | 2d1f23f |
 | Worst write wait of that domain | 287 to 369 cycles | below its threshold of 1024, at most 512 in the test | `make test`, `write_stream` seeds 1 to 6 | 2d1f23f |
 | First RFM after ALERT in demand mode, stop bound 34, per rank | 62 cycles | at most 63 cycles | `make test`, `maint_sb_bound` seeds 1, 2 | 2d1f23f |
@@ -156,18 +156,20 @@ printed it.
 `dv/known_issues.txt` lists the failing checks that do not fail CI, and the first two items below
 are those. The other items are weaknesses or faults that no check of the suite fails on.
 
-- `head_pre_race` (top level) fails its own calibration. It needs the cycle in which a read turns
-  starving, which the ports do not show, and reads with a threshold of 64 were seen to turn
-  starving 21 to 35 cycles after their AR plus the threshold. The case it aims at, a PRE that
-  closes the row of a new starving head, is covered by the unit test `head_row_kept` of
-  `hz_sched`, which fails on the scheduler before its fix.
-- `sched:wait3_cover` of `make formal` does not reach a wait one cycle short of the S4 bound (50
-  cycles on two reads and one write) within depth 58, so that bound is not shown to be tight.
-  S4 is proved without a depth on one read and one write (bound 34) and checked by BMC to depth 58
-  on two reads and one write (bound 50), which reaches every wait up to the bound that starts
-  within the first 8 cycles after reset (Formal verification, section 4.2). S4 on the default
-  harness of three reads and two writes (bound 82) was run once with `abc pdr` and not decided after
-  40 minutes.
+- `sched:wait3_cover` of `make formal` does not reach a wait one cycle short of the S4 bound (56
+  cycles on two reads and one write) within depth 64, so that bound is not shown to be tight. The
+  longest wait found within depth 58 is 41 cycles, because the worst delays of every head need more
+  live entries than that harness holds. S4 is proved without a depth on one read and one write
+  (bound 38) and checked by BMC to depth 64 on two reads and one write (bound 56), which reaches
+  every wait up to the bound that starts within the first 8 cycles after reset (Formal
+  verification, section 4.2). S4 on the default harness of three reads and two writes (bound 92)
+  is not decided.
+- `sched:head` of `make formal` finds a write head of the default harness granted in its 19th
+  cooperative cycle, one past the per-entry term of 18, because an older starving write to its
+  bank and row takes the column slot and stage 1 then holds the head's write for three cycles. The
+  bound charges these cycles to the older write (Scheduler, section 7.2), and `sched:head_charge`
+  checks every head with that charge to depth 30. The per-entry DRAM terms of the full-size bound
+  rest on that argument and on `a_starve_bound` in simulation, not on a proof.
 - A starving head is kept until its column command is granted, so an older entry that starts
   starving while a head is held waits for that head. Service among starving entries is in the
   order in which they are seen starving, not strictly oldest first.
