@@ -1589,6 +1589,7 @@ endtask
 task automatic t_cfg_midtraffic();
   tb_rng rng;
   longint signed applied;
+  bit restore;
 
   rng = new(seed + 41);
   cfg_refresh = 1;
@@ -1611,6 +1612,22 @@ task automatic t_cfg_midtraffic();
                        rng.chance(50) ? 0 : rng.range(3, 12), rng.range(200, 3000));
     end
     test_phase = $sformatf("apply %0d", step);
+    apply_and_wait(applied);
+  end
+
+  // A write cap below WR_FULL_MARGIN keeps the domain's write status set, so
+  // the fabric would never present its remaining writes. Such caps go back to
+  // the reset value before the drain.
+  restore = 0;
+  for (int d = 0; d < 4; d++) begin
+    if (cfg_wr_cap[d] < cfg_sched[21:16]) begin
+      dom_shadow_write(d, cfg_dom_enable[d], cfg_weight[d], cfg_rd_cap[d], DOM_CFG_RESET.wr_cap,
+                       cfg_budget[d], cfg_starve[d]);
+      restore = 1;
+    end
+  end
+  if (restore) begin
+    test_phase = "write caps restored";
     apply_and_wait(applied);
   end
   wait_quiet();
