@@ -473,7 +473,11 @@ class mix_tests;
     end
     drain(200000);
 
-    foreach (model.episodes[i]) if (model.episodes[i].periodic) mix_prd_holds++;
+    // A hold that became a demand episode at a switch still started as a
+    // periodic hold and set ALERT_PERIODIC
+    foreach (model.episodes[i]) begin
+      if (model.episodes[i].periodic || model.episodes[i].converted >= 0) mix_prd_holds++;
+    end
     csr_read(REG_STATUS, status);
     $display("mix_modes: period %0d, cap %0d, rotation %0d, %0d mode switches, STATUS %h",
              period, prd_cap, prd_rot, switches, status);
