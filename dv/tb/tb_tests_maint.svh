@@ -865,6 +865,20 @@ class maint_tests;
     return !fabric.idle();
   endfunction
 
+  // Reads and writes both still queued in the masters of domains first to
+  // first + count - 1
+  function bit maint_both_queued(int first, int count);
+    bit reads;
+    bit writes;
+    reads  = 0;
+    writes = 0;
+    for (int d = first; d < first + count; d++) begin
+      if (fabric.master[d].rd_q.size() != 0) reads = 1;
+      if (fabric.master[d].wr_q.size() != 0) writes = 1;
+    end
+    return reads && writes;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // maint_alert_ref: ALERT during and right after a refresh
   // ---------------------------------------------------------------------------
@@ -1029,6 +1043,9 @@ class maint_tests;
       start = cycle;
       while (!found && cycle - start < 8000) begin
         @(negedge clk);
+        // Writes drain far slower than reads, so on some seeds the reads run
+        // out before the last turnaround. A further batch keeps both coming.
+        if (!maint_both_queued(0, 4)) maint_traffic(0, 4, 100, 55, 1);
         found = rst_n && cmd0_valid === 1'b1 && is_write_cmd(cmd_e'(cmd0_type)) &&
             is_read_cmd(maint_last_col);
       end
