@@ -120,6 +120,7 @@ int          maint_worst_first;
 int          maint_worst_follow;
 int          maint_worst_exempt;
 int          maint_rank_checks;
+int          maint_forced_refs;
 
 // =============================================================================
 // Tests
@@ -394,6 +395,55 @@ class maint_tests;
     return -1;
   endfunction
 
+  // A refresh of the rank in cycle at may belong to a forced claim (Refresh,
+  // RFM and ALERT Back-Off, section 2.2). The debt in whole units is counted
+  // on the interval grid from the last enable. Only the claim conditions on the
+  // debt and the window W are tested, so the result is an upper bound.
+  function bit maint_may_be_forced(int rank, longint signed at);
+    longint signed origin;
+    longint signed refi;
+    longint signed window;
+    longint signed next;
+    longint signed passed;
+    int            postpone;
+    int            units;
+    int            subunits;
+    int            debt;
+
+    origin = maint_origin();
+    if (origin < 0 || at < origin) return 0;
+    refi     = longint'(cfg_timing.t_refi);
+    postpone = (maint_postpone > 4) ? 4 : maint_postpone;
+    window   = 2 * (maint_rfms * maint_t_rfm() + maint_stop_bound + 64 +
+                    (maint_same_bank ? 4 * maint_t_rfcsb() : maint_t_rfc()));
+    units    = 0;
+    subunits = 0;
+    foreach (maint_cmds[i]) begin
+      if (maint_cmds[i].cycle >= at) break;
+      if (maint_cmds[i].cycle < origin || maint_cmds[i].rank != rank) continue;
+      if (maint_cmds[i].cmd == CMD_REFAB) units++;
+      if (maint_cmds[i].cmd == CMD_REFSB) subunits++;
+    end
+    passed = (at - origin) / refi;
+    next   = origin + (passed + 1) * refi;
+    debt   = postpone + int'(passed) - units - subunits / BANKS_PER_BG;
+
+    if (debt > postpone && next - at < window) return 1;
+    if (postpone >= 1 && window > refi && debt == postpone && next + refi - at < window) return 1;
+    return 0;
+  endfunction
+
+  // First refresh in [from, last_cycle] that cannot belong to a forced claim
+  function longint signed maint_first_unforced_ref(longint signed from, longint signed last_cycle);
+    foreach (maint_cmds[i]) begin
+      if (maint_cmds[i].cycle > last_cycle) break;
+      if (maint_cmds[i].cycle < from || !maint_is_ref(maint_cmds[i].cmd)) continue;
+      if (!maint_may_be_forced(maint_cmds[i].rank, maint_cmds[i].cycle)) return maint_cmds[i].cycle;
+      maint_forced_refs++;
+    end
+    return -1;
+  endfunction
+
   function longint signed maint_next_rise(longint signed from);
     foreach (maint_rises[i]) if (maint_rises[i] > from) return maint_rises[i];
     return -1;
@@ -460,6 +510,7 @@ class maint_tests;
     maint_worst_follow = -1;
     maint_worst_exempt = -1;
     maint_rank_checks  = 0;
+    maint_forced_refs  = 0;
 
     foreach (maint_falls[i]) begin
       longint signed f;
@@ -505,6 +556,12 @@ class maint_tests;
         rfm   = maint_first(CMD_RFMAB, r, f);
         bound = chain_end + maint_settle + MAINT_FOLLOW_SLACK;
         if (bound < f + MAINT_ALERT_BOUND) bound = f + MAINT_ALERT_BOUND;
+        // A forced REFab may start once the rank owes no RFM, so one still in
+        // tRFC1 when the follow-on starts holds its RFM until E + 1 (section 3.2)
+        if (!fresh && !maint_same_bank) begin
+          refab = maint_last(CMD_REFAB, r, f - t_rfc + 1, chain_end + maint_settle + 4);
+          if (refab >= 0 && refab + t_rfc + 1 > bound) bound = refab + t_rfc + 1;
+        end
         // Cleared by the burst in progress: no follow-on is owed
         if (cleared && (rfm < 0 || rfm > bound)) continue;
         if (rfm < 0) begin
@@ -609,10 +666,13 @@ class maint_tests;
         end
       end
 
-      // No refresh starts from detection until the RFMs and the settle time are over
+      // No refresh starts from detection until the RFMs and the settle time
+      // are over, except one of a forced claim, which a rank that owes no RFM
+      // may make
       if (fresh && last_rfm >= 0) begin
         longint signed refresh;
-        refresh = maint_first_ref(-1, f + MAINT_DETECT + 3, last_rfm + t_rfm + maint_settle + 2);
+        refresh = maint_first_unforced_ref(f + MAINT_DETECT + 3,
+                                           last_rfm + t_rfm + maint_settle + 2);
         check(refresh < 0, $sformatf(
               "ALERT_n fell in cycle %0d: expected no refresh from cycle %0d to %0d, seen one in %0d",
               f,
@@ -626,9 +686,9 @@ class maint_tests;
 
   function void maint_alert_summary(string name);
     $display(
-        "%s: %0d new episodes, %0d falls inside an episode, %0d rank checks, worst per rank %0d, worst first RFM %0d, worst after tRFC1 %0d, worst follow-on past settle %0d, waived in the model %0d",
+        "%s: %0d new episodes, %0d falls inside an episode, %0d rank checks, worst per rank %0d, worst first RFM %0d, worst after tRFC1 %0d, worst follow-on past settle %0d, waived in the model %0d, refreshes after detection taken as forced %0d",
         name, maint_fresh, maint_follow, maint_rank_checks, maint_worst_rank, maint_worst_first,
-        maint_worst_exempt, maint_worst_follow, maint_waived);
+        maint_worst_exempt, maint_worst_follow, maint_waived, maint_forced_refs);
   endfunction
 
   // ---------------------------------------------------------------------------
