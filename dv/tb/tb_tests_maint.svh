@@ -1559,16 +1559,11 @@ class maint_tests;
     for (int d = 1; d < 4; d++) maint_use_quota(d, 1);
     power_on();
     maint_setup();
-    for (int d = 1; d < 4; d++) begin
-      tb_traffic t;
-      t = domain_traffic(d);
-      t.rows = 64;
-      t.max_gap = 10;
-      t.long_pct = 2;
-      fabric.master[d].gen_random(600, t);
-    end
 
-    // Demand mode: every row to one below the threshold
+    // Demand mode: every row to one below the threshold. The random domains
+    // start only afterwards. Their ACTs to the hammered rows, and their write
+    // misses that close a hammered row before its read's column in write mode,
+    // would take a row past its target.
     test_phase = "rows to the threshold";
     fabric.master[0].rd_limit = 1;
     for (int i = 0; i < 5; i++) begin
@@ -1593,6 +1588,14 @@ class maint_tests;
             ));
     end
     check(u_dram.alert_count() == 0, "ALERT in demand mode below the threshold");
+    for (int d = 1; d < 4; d++) begin
+      tb_traffic t;
+      t = domain_traffic(d);
+      t.rows = 64;
+      t.max_gap = 10;
+      t.long_pct = 2;
+      fabric.master[d].gen_random(600, t);
+    end
 
     // Switch at the next boundary
     test_phase = "mode apply";
