@@ -1150,6 +1150,7 @@ class prd_tests;
     longint signed worst[NUM_DOMAINS];
     longint signed hold;
     int            long_done;
+    int            long_held;
     tb_rng         rng;
     int            quota;
 
@@ -1197,6 +1198,7 @@ class prd_tests;
     foreach (worst[d]) worst[d] = 0;
     hold = 0;
     long_done = 0;
+    long_held = 0;
     foreach (prd_done[i]) begin
       prd_write_t w;
       longint signed wait_cycles;
@@ -1215,14 +1217,25 @@ class prd_tests;
         check(prd_quota.phase_number(k, shadow.rot_len) == LB_PHASE, $sformatf(
               "long burst of %0d beats accepted in cycle %0d, rank 0 period %0d, off phase",
               w.beats, w.accepted, k));
-        check(prd_done_b[i] < prd_quota.start_of(0, k + 1), $sformatf(
-              "long burst of %0d beats accepted in period %0d answered in cycle %0d, after the period ends in %0d",
-              w.beats, k, prd_done_b[i], prd_quota.start_of(0, k + 1)));
+        // A stream whose row closes while its pair is at quota is held until
+        // its domain is next in phase, so only a burst that reached no quota
+        // must be answered inside its period
+        if (prd_done_b[i] >= prd_quota.start_of(0, k + 1)) begin
+          bit at_quota;
+          at_quota = 0;
+          for (int b = 0; b < BANKS_PER_RANK; b++) begin
+            if (prd_quota.acts(LB_DOMAIN, b, k) >= quota) at_quota = 1;
+          end
+          if (at_quota) long_held++;
+          check(at_quota, $sformatf(
+                "long burst of %0d beats accepted in period %0d answered in cycle %0d, after the period ends in %0d, with no pair at its quota",
+                w.beats, k, prd_done_b[i], prd_quota.start_of(0, k + 1)));
+        end
       end
     end
     check(long_done == 3, $sformatf("expected 3 long bursts answered, seen %0d", long_done));
-    $display("prd_long_burst: worst AW-to-B wait of domains 0 to 3: %0d %0d %0d %0d cycles, long AW held up to %0d cycles",
-             worst[0], worst[1], worst[2], worst[3], hold);
+    $display("prd_long_burst: worst AW-to-B wait of domains 0 to 3: %0d %0d %0d %0d cycles, long AW held up to %0d cycles, %0d long bursts held at quota past their period",
+             worst[0], worst[1], worst[2], worst[3], hold, long_held);
     void'(model_ok());
   endtask
 
