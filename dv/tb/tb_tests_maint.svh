@@ -1561,9 +1561,11 @@ class maint_tests;
     maint_setup();
 
     // Demand mode: every row to one below the threshold. The random domains
-    // start only afterwards. Their ACTs to the hammered rows, and their write
-    // misses that close a hammered row before its read's column in write mode,
-    // would take a row past its target.
+    // start only with the periodic hammer. Their ACTs to the hammered rows,
+    // and their write misses that close a hammered row before its read's
+    // column in write mode, would take a row past its target. Their backlog
+    // would also delay the hammer's first ACTs in periodic mode until the
+    // scheduled RFMs had cleared every hammered row.
     test_phase = "rows to the threshold";
     fabric.master[0].rd_limit = 1;
     for (int i = 0; i < 5; i++) begin
@@ -1588,14 +1590,6 @@ class maint_tests;
             ));
     end
     check(u_dram.alert_count() == 0, "ALERT in demand mode below the threshold");
-    for (int d = 1; d < 4; d++) begin
-      tb_traffic t;
-      t = domain_traffic(d);
-      t.rows = 64;
-      t.max_gap = 10;
-      t.long_pct = 2;
-      fabric.master[d].gen_random(600, t);
-    end
 
     // Switch at the next boundary
     test_phase = "mode apply";
@@ -1629,6 +1623,14 @@ class maint_tests;
     test_phase = "periodic hammer";
     falls = maint_falls.size();
     fabric.master[0].gen_hammer(rows, 120, 0);
+    for (int d = 1; d < 4; d++) begin
+      tb_traffic t;
+      t = domain_traffic(d);
+      t.rows = 64;
+      t.max_gap = 10;
+      t.long_pct = 2;
+      fabric.master[d].gen_random(600, t);
+    end
     while (!fabric.master[0].idle() || fabric.master[0].rd_outstanding != 0) @(posedge clk);
     maint_wait_calm(400, 6000);
     maint_quiet();
