@@ -432,6 +432,9 @@ class mix_tests;
       end
       change_domains(rng.range(0, 3));
       to_periodic = (step == 7) ? 0 : (rng.chance(70) ? !cfg_periodic : cfg_periodic);
+      // Steps 5 and 6 switch when fewer than two switches were drawn, so that
+      // every seed reaches the two switches checked at the end
+      if ((step == 5 || step == 6) && switches < 2) to_periodic = !cfg_periodic;
       if (to_periodic != cfg_periodic) switches++;
       cfg_periodic = to_periodic;
       csr_write(REG_MODE, {31'd0, cfg_periodic});
