@@ -316,6 +316,12 @@ package tb_ref_pkg;
     int unsigned     wr_cap        [NUM_DOMAINS];
     bit              stream_open   [NUM_DOMAINS];
     bit              stream_seen   [NUM_DOMAINS];
+    // Write entries of long bursts per domain, bank and row, at most the
+    // pending writes there, the cycle of each domain's last stream WLAST, and
+    // the ACTs over a budget that the stream exemption allowed
+    int unsigned     stream_pending[pending_key_t];
+    longint signed   stream_wlast  [NUM_DOMAINS];
+    longint unsigned stream_acts;
 
     // Recent activations, newest last, for the attribution window
     longint signed   act_hist_cycle[$];
@@ -359,6 +365,7 @@ package tb_ref_pkg;
         budget[d]    = 0;
         budget_next[d] = 0;
         stream_open[d] = 0;
+        stream_wlast[d] = -1000;
         wr_cap[d] = DOM_CFG_RESET.wr_cap;
       end
       cnt_ref = new(0);
@@ -377,6 +384,7 @@ package tb_ref_pkg;
       attribution_check = 1;
       attribution_acts = 0;
       budget_hits = 0;
+      stream_acts = 0;
       episode_cur = null;
       heavy = new();
       clear_controller_state();
@@ -400,6 +408,7 @@ package tb_ref_pkg;
       episode_cur = null;
       rd_pending.delete();
       wr_pending.delete();
+      stream_pending.delete();
       for (int b = 0; b < NUM_BANKS; b++) bank_open[b] = 0;
       act_hist_cycle.delete();
       act_hist_dom.delete();
@@ -494,6 +503,7 @@ package tb_ref_pkg;
         wide = byte_mask(write_mask);
         h = hist(rec.block[n]);
         wr_pending[pending_key(b.domain, rec.block[n])]++;
+        if (rec.stream) stream_pending[pending_key(b.domain, rec.block[n])]++;
         h.data.push_back((h.data[h.latest()] & ~wide) | (data & wide));
         h.known.push_back(h.known[h.latest()] | write_mask);
         rec.version[n] = h.latest();
@@ -501,7 +511,10 @@ package tb_ref_pkg;
       write_beats++;
       rec.received++;
       if (rec.received == b.beats()) begin
-        if (rec.stream) stream_open[b.domain] = 0;
+        if (rec.stream) begin
+          stream_open[b.domain]  = 0;
+          stream_wlast[b.domain] = now;
+        end
         rec.wlast_cycle = now;
         void'(w_wait.pop_front());
       end
@@ -705,7 +718,7 @@ package tb_ref_pkg;
           if (trace_valid) begin
             cnt_act[domain].add(now, now);
             check_act(domain, bank, row);
-            count_budget(domain, bank);
+            count_budget(domain, bank, row);
             heavy.act(bank, row, domain, now);
             act_hist_cycle.push_back(now);
             act_hist_dom.push_back(domain);
@@ -757,6 +770,9 @@ package tb_ref_pkg;
         else if (attribution_check) error($sformatf(
             "%s to bank %0d row %h charged to domain %0d, which has no write outstanding there",
             cmd.name(), bank, open_row[bank], domain));
+        if (stream_pending.exists(key) && wr_pending.exists(key) &&
+            stream_pending[key] > wr_pending[key])
+          stream_pending[key] = wr_pending[key];
       end
     endfunction
 
@@ -792,6 +808,9 @@ package tb_ref_pkg;
     // ACTs within BOUNDARY_SLACK cycles of a boundary are left out, because
     // the grid is only known to that precision from the ports.
     localparam int BOUNDARY_SLACK = 3;
+    // Bus cycles after a stream's WLAST in which an ACT decided under its
+    // exemption can still reach the bus
+    localparam int STREAM_EXEMPT_SLACK = 6;
 
     function void start_grid(longint signed enable_cycle, longint unsigned period);
       grid_start = enable_cycle;
@@ -812,9 +831,11 @@ package tb_ref_pkg;
       budget_switch = at;
     endfunction
 
-    local function void count_budget(domain_t domain, bank_idx_t bank);
+    local function void count_budget(domain_t domain, bank_idx_t bank, logic [ROW_W-1:0] row);
       longint signed index;
       longint signed offset;
+      pending_key_t  key;
+      bit            exempt;
       if (grid_start < 0 || now < grid_start) return;
       offset = (now - grid_start) % longint'(grid_period);
       index  = (now - grid_start) / longint'(grid_period);
@@ -834,10 +855,18 @@ package tb_ref_pkg;
       interval_acts[domain][bank]++;
       if (budget[domain] == 0) return;
       if (interval_acts[domain][bank] == budget[domain]) budget_hits++;
-      if (interval_acts[domain][bank] > budget[domain] + (stream_seen[domain] ? 1 : 0)) begin
+
+      if (interval_acts[domain][bank] <= budget[domain] + (stream_seen[domain] ? 1 : 0)) return;
+
+      // An ACT for an entry of a long burst is exempt from the budget until
+      // the burst's last W beat, and still counts for the pair
+      key = {domain, bank, row};
+      exempt = stream_pending.exists(key) && stream_pending[key] != 0 &&
+          (stream_open[domain] || now <= stream_wlast[domain] + STREAM_EXEMPT_SLACK);
+      if (exempt) stream_acts++;
+      else
         error($sformatf("domain %0d has %0d ACTs to bank %0d in interval %0d, budget %0d",
                         domain, interval_acts[domain][bank], bank, index, budget[domain]));
-      end
     endfunction
 
     // -------------------------------------------------------------------------

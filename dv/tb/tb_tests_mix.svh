@@ -216,9 +216,9 @@ class mix_tests;
   endtask
 
   function void report(string name);
-    $display("%s: %0d reads, %0d writes, %0d error beats, %0d stale reads, %0d ACTs at budget",
+    $display("%s: %0d reads, %0d writes, %0d error beats, %0d stale reads, %0d ACTs at budget, %0d ACTs over it by long bursts",
              name, model.reads_done, model.writes_done, model.error_beats, model.stale_reads,
-             model.budget_hits);
+             model.budget_hits, model.stream_acts);
     $display("%s: %0d episodes (%0d periodic holds), REF %0d/%0d, RFM %0d/%0d, %0d falls waived",
              name, model.episodes.size(), mix_prd_holds, mon.ref_count[0], mon.ref_count[1],
              mon.rfm_count[0], mon.rfm_count[1], mix_waived);
