@@ -216,9 +216,9 @@ class mix_tests;
   endtask
 
   function void report(string name);
-    $display("%s: %0d reads, %0d writes, %0d error beats, %0d stale reads, %0d ACTs at budget",
+    $display("%s: %0d reads, %0d writes, %0d error beats, %0d stale reads, %0d ACTs at budget, %0d ACTs over it by long bursts",
              name, model.reads_done, model.writes_done, model.error_beats, model.stale_reads,
-             model.budget_hits);
+             model.budget_hits, model.stream_acts);
     $display("%s: %0d episodes (%0d periodic holds), REF %0d/%0d, RFM %0d/%0d, %0d falls waived",
              name, model.episodes.size(), mix_prd_holds, mon.ref_count[0], mon.ref_count[1],
              mon.rfm_count[0], mon.rfm_count[1], mix_waived);
@@ -432,6 +432,9 @@ class mix_tests;
       end
       change_domains(rng.range(0, 3));
       to_periodic = (step == 7) ? 0 : (rng.chance(70) ? !cfg_periodic : cfg_periodic);
+      // Steps 5 and 6 switch when fewer than two switches were drawn, so that
+      // every seed reaches the two switches checked at the end
+      if ((step == 5 || step == 6) && switches < 2) to_periodic = !cfg_periodic;
       if (to_periodic != cfg_periodic) switches++;
       cfg_periodic = to_periodic;
       csr_write(REG_MODE, {31'd0, cfg_periodic});
@@ -473,7 +476,11 @@ class mix_tests;
     end
     drain(200000);
 
-    foreach (model.episodes[i]) if (model.episodes[i].periodic) mix_prd_holds++;
+    // A hold that became a demand episode at a switch still started as a
+    // periodic hold and set ALERT_PERIODIC
+    foreach (model.episodes[i]) begin
+      if (model.episodes[i].periodic || model.episodes[i].converted >= 0) mix_prd_holds++;
+    end
     csr_read(REG_STATUS, status);
     $display("mix_modes: period %0d, cap %0d, rotation %0d, %0d mode switches, STATUS %h",
              period, prd_cap, prd_rot, switches, status);
