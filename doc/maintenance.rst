@@ -471,7 +471,10 @@ row with single reads at threshold 64 and 350 ns RFM service leaves the other th
 of their unattacked bandwidth (``make test``, ``hammer_budget`` seed 1, revision 2d1f23f). An
 attacker that sends multi-beat read and write bursts leaves them 0.856 when each victim has weight
 8 against the attacker's 1 (seed 2), and 0.778 at equal weights (seed 3), which is below the 0.85
-target. No budget that meets the target against a burst attacker at equal weights has been found.
+target. A sweep of the burst attacker at weight 8 on ten further seeds (102 to 1002) kept 0.791 to
+0.828 on nine of them and 0.855 on one, so the target is not met against a burst attacker at
+either weighting, and seed 2 is a favourable draw. Seed 302 (0.791) is in the suite as a known
+issue. No budget that meets the target against a burst attacker has been found.
 
 5 Reset
 =======

@@ -115,7 +115,7 @@ of this revision. Synthesis and layout figures of earlier revisions say which RT
 | Data-bus utilization, random 64-byte reads from four domains | 0.870 and 0.867 | at least 0.70 | `make test`, `util_random4` seeds 1, 2 | 2d1f23f |
 | Row hits across bank groups | 1.00 column command and 1.00 R beat per cycle | one column command and one R beat per cycle | `make test`, `throughput` | 2d1f23f |
 | Other domains' bandwidth under a single-row hammer by single reads, threshold 64, 350 ns RFM, budget 16, equal weights | 0.896 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 1 | 2d1f23f |
-| The same with a throttled burst attacker (multi-beat reads and writes) of weight 1 against 8 for each victim | 0.856 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 2 | 2d1f23f |
+| The same with a throttled burst attacker (multi-beat reads and writes) of weight 1 against 8 for each victim | 0.856 on seed 2, 0.791 on seed 302 (not met; 0.791 to 0.855 on ten further seeds) | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seeds 2, 302 | 2d1f23f |
 | The same with the burst attacker at equal weights (reported only) | 0.778 | none | `make test`, `hammer_budget` seed 3 | 2d1f23f |
 | The same without a budget (reported only) | 0.857 single reads, 0.788 bursts | none | `make test`, `hammer_nobudget` seeds 1, 2 | 2d1f23f |
 | The attacker's requests spread over rows and banks instead (reported only) | 0.912 single reads, 0.919 bursts at weight 1 against 8, 0.831 bursts at equal weights | none | `make test`, `hammer_spread` seeds 1 to 3 | 2d1f23f |
@@ -183,7 +183,10 @@ are those. The other items are weaknesses or faults that no check of the suite f
   through the refresh, so the readers lose up to about 100 bus cycles each time. The turn adds no
   debt once it has served nothing for 32 cycles. About half of the writer's ACTs in `write_stream`
   close unused.
-- `hammer_budget` seed 2 keeps 0.856 of the victims' bandwidth against the target of 0.85.
+- The bandwidth target of 0.85 is not met against a burst attacker. `hammer_budget` seed 2 keeps
+  0.856 at victim weight 8, but ten further seeds of the same run kept 0.791 to 0.828 on nine of
+  them and 0.855 on one (Refresh, RFM and ALERT Back-Off, section 4.3). Seed 302 (0.791) is a
+  listed known issue.
 - A candidate dependant that is passed over is never recalled. When the first later request of
   another domain has a free pair, a second one is dropped, and if the first one's pair is held
   later the request waits for another candidate or a released pair (Hazelton-DMC interface
