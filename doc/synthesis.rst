@@ -105,22 +105,22 @@ keeps the low three bits of the domain field of an address, so the domain regist
 of domains 8 to 15 answer as those of domains 0 to 7 instead of with PSLVERR. The small build
 serves only the layout and the netlist checks, which do not depend on it.
 
-The small build of revision 9d287d2 was synthesized
-with the first step of ``make pnr`` and timed with ``syn/timing.tcl``. It has 152,464 cells, of
-which 17,134 are flip-flops and 29 are register-file macros, and every unit meets the clock
-before placement at the slow corner. The following table gives the registers and the worst
+The small build of revision 89122d9, which holds the final RTL, was synthesized with the commands of the first
+step of ``make pnr`` and timed with ``syn/timing.tcl``. It has 153,022 cells, of which 17,135 are
+flip-flops and 29 are register-file macros, and every unit meets the clock before placement at the
+slow corner. The synthesis took 13 minutes. The following table gives the registers and the worst
 register slack of each unit.
 
 ==================  =========  ==========
 Unit                Registers  Slack (ps)
 ==================  =========  ==========
-``hz_axi_front``    6,233      +921.3
-``hz_refresh``      417        +922.1
-``hz_req_queue``    2,309      +1,106.6
-``hz_sched``        834        +1,265.9
+``hz_axi_front``    6,234      +921.4
+``hz_refresh``      417        +1,039.0
+``hz_req_queue``    2,309      +1,051.3
+``hz_sched``        834        +1,235.1
 ``hz_csr``          4,116      +1,328.8
-``hz_bank_timing``  1,137      +1,632.3
-``hz_prac``         1,331      +1,738.6
+``hz_bank_timing``  1,137      +1,629.3
+``hz_prac``         1,331      +1,734.2
 ``hz_dfi_if``       786        +1,897.8
 ==================  =========  ==========
 
@@ -299,13 +299,7 @@ check for ``hz_refresh`` (WC setup +378.8 ps, BC hold +4.1 ps), ``hz_prac`` (+1,
 4.4 Netlist simulation
 ----------------------
 
-Both checks of ``syn/gate_sim.sh`` passed on the small-build netlist of revision 9d287d2: every control output was known in all 64 cycles after reset
-from X in Icarus, and ``single_rw`` passed in Verilator. They also passed on the netlist of
-revision f345e27, before the change of ``hz_req_queue``.
-
-Two RTL changes came after revision 9d287d2, and neither the small build synthesis, the netlist
-checks nor the layouts above were run on them. ``hz_refresh_seq`` drops a demand refresh that is
-not yet decided when periodic mode goes live, which adds one term to the conditions of three
-sequencer states, so the layout of ``hz_refresh`` in section 4.3 is of the RTL before it. The
-request queue entry forms its held, charge and starving view of a live entry without the
-allocation input, which gives the same logic with a shorter path (section 2).
+Both checks of ``syn/gate_sim.sh`` passed on the small-build netlist of revision 89122d9, which
+holds the final RTL. Every control output was known in all 64 cycles after reset from X in
+Icarus, and ``single_rw`` passed in Verilator on the same netlist. The checks ran as the first
+step of ``make pnr``, run with the same commands on a copy of that revision.
