@@ -105,10 +105,10 @@ keeps the low three bits of the domain field of an address, so the domain regist
 of domains 8 to 15 answer as those of domains 0 to 7 instead of with PSLVERR. The small build
 serves only the layout and the netlist checks, which do not depend on it.
 
-The small build of revision 89122d9, which holds the final RTL, was synthesized with the commands of the first
-step of ``make pnr`` and timed with ``syn/timing.tcl``. It has 153,022 cells, of which 17,135 are
-flip-flops and 29 are register-file macros, and every unit meets the clock before placement at the
-slow corner. The synthesis took 13 minutes. The following table gives the registers and the worst
+The small build of revision 89122d9, which holds the final RTL, was synthesized with the commands
+of the first step of ``make pnr`` and timed with ``syn/timing.tcl``. It has 153,022 cells, of which
+17,135 are flip-flops and 29 are register-file macros, and every unit meets the clock before
+placement at the slow corner. The synthesis took 13 minutes. The following table gives the registers and the worst
 register slack of each unit.
 
 ==================  =========  ==========
