@@ -62,12 +62,12 @@ export CTS_CLUSTER_SIZE     = 60
 export CTS_CLUSTER_DIAMETER = 100
 endif
 
-# The 2,600 write pins of the data buffer macros need 50 ps of hold, which
+# The 2,600 input pins of the data buffer macros need 50 ps of hold, which
 # with the 50 ps clock uncertainty is more than the clock-to-output of the
-# flip-flops and the minimum input delay that drive them. With BUFx2, which
-# gives about 16 ps at BC, hold repair reached its buffer limit. The
-# platform's hold buffer HB4xp67 gives about 38 ps for 1.4 times the area,
-# so it is taken off the dont-use list, and every other cell stays on it.
+# flip-flops and the minimum input delay that drive them. Hold repair with
+# BUFx2, about 16 ps at BC, reached its buffer limit. The platform's hold
+# buffer HB4xp67 gives about 38 ps for 1.4 times the area, so it is taken
+# off the dont-use list, and every other cell of that list stays on it.
 ifeq ($(HZ_UNIT),hz_axi_front)
 override export DONT_USE_CELLS = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* \
                                  *xp33_ASAP7* *xp5_ASAP7* *xp75_ASAP7* \
