@@ -69,7 +69,8 @@ endif
 # buffer HB4xp67 gives about 38 ps for 1.4 times the area, so it is taken
 # off the dont-use list, and every other cell of that list stays on it.
 # The port buffers are kept at BUFx2, because with HB4xp67 allowed the flow
-# placed it on all 2,612 ports, which cost a port-to-port path 150 ps at WC.
+# put it on all 2,612 ports, and the two on the worst path from an input
+# port to an output port then took 204 ps at WC.
 ifeq ($(HZ_UNIT),hz_axi_front)
 export BUFFER_PORTS_ARGS       = -buffer_cell BUFx2_ASAP7_75t_R
 override export DONT_USE_CELLS = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* \
