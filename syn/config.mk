@@ -70,9 +70,14 @@ endif
 # off the dont-use list, and every other cell of that list stays on it.
 # The port buffers are kept at BUFx2, because with HB4xp67 allowed the flow
 # put it on all 2,612 ports, and the two on the worst path from an input
-# port to an output port then took 204 ps at WC.
+# port to an output port then took 204 ps at WC. Global routing ends with a
+# few overflows beside the read data buffer macros, where the hold buffers
+# crowd the write data nets, and they are left to the detailed router.
 ifeq ($(HZ_UNIT),hz_axi_front)
 export BUFFER_PORTS_ARGS       = -buffer_cell BUFx2_ASAP7_75t_R
+export GLOBAL_ROUTE_ARGS       = -congestion_iterations 30 \
+                                 -congestion_report_iter_step 5 -verbose \
+                                 -allow_congestion
 override export DONT_USE_CELLS = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* \
                                  *xp33_ASAP7* *xp5_ASAP7* *xp75_ASAP7* \
                                  AOI31xp67_ASAP7* HB1xp67_ASAP7* \
