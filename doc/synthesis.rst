@@ -153,7 +153,9 @@ Hold is repaired with 5 ps to spare (``HOLD_SLACK_MARGIN``), because repair to z
 fast corner a fraction of a picosecond short. ``hz_sched`` uses larger clock sink clusters, which
 shorten its tree. ``hz_dfi_if`` has 3,651 pins, which do not fit the perimeter of the die that the
 default utilization of 40 percent gives (1,708 pin positions), so it is laid out at 8 percent
-with the clock sink clusters of ``hz_sched``.
+with the clock sink clusters of ``hz_sched``. ``hz_axi_front`` may use the platform's hold buffer
+``HB4xp67``, keeps its port buffers at ``BUFx2`` and leaves the overflows of global routing to the
+detailed router (section 4.2).
 
 4.1 Clock insertion delay
 -------------------------
@@ -169,12 +171,17 @@ Unit                Revision  Tree depth  WC (ps)         BC (ps)
 ``hz_refresh``      35e51b5   3 buffers   144.1 to 165.5  77.3 to 92.4
 ``hz_bank_timing``  586b792   4 buffers   182.2 to 220.4  113.5 to 144.9
 ``hz_axi_front``    87e1c12   5 buffers   319.8 to 600.5  229.7 to 463.0
+``hz_axi_front``    12128a1   4 to 6      371.6 to 435.0  249.0 to 305.9
 ==================  ========  ==========  ==============  ==============
+
+The row of revision 12128a1 was read from the clock arrival at every flip-flop and macro clock pin
+of the database after clock tree synthesis, with estimated parasitics. Its macro clock pins are four
+buffers deep, a delay buffer of the tool included, and its flip-flops five or six.
 
 Revision 35e51b5 counted the minimum input delay of 50 ps from the ideal edge, and revision
 586b792 added a fixed 70 ps of launch insertion delay, below the least latency at ``BC`` above.
 Neither was enough. The following table gives the hold repair of clock tree synthesis with those
-constraints and with the reference pin of revisions 87e1c12 and f345e27.
+constraints and with the reference pin of revisions 87e1c12 and f345e27 and of the final RTL.
 
 ==================  ========  =========  ===========  ==============  ============  ==============
 Unit                Revision  Endpoints  Worst (ps)   Buffers         Final (ps)    Result
@@ -186,7 +193,12 @@ Unit                Revision  Endpoints  Worst (ps)   Buffers         Final (ps)
 ``hz_dfi_if``       87e1c12   710        -26.4        813             +5.0          repaired
 ``hz_axi_front``    87e1c12   5,284      -249.9       8,965           -170.3        buffer limit
 ``hz_refresh``      f345e27   38         -4.7         38              +5.0          repaired
+``hz_axi_front``    5f3e8dc   5,123      -74.2        8,637           -31.9         buffer limit
+``hz_axi_front``    12128a1   5,169      -91.1        6,302           +5.0          repaired
 ==================  ========  =========  ===========  ==============  ============  ==============
+
+The last run of ``hz_axi_front`` repaired hold with the platform's hold buffer ``HB4xp67`` and the
+one before it with ``BUFx2`` (section 4.2).
 
 Almost every failing endpoint of the fixed-delay runs was a flip-flop or macro pin fed straight
 from an input port. In ``hz_axi_front`` the worst of them were the write data registers of both
@@ -198,8 +210,8 @@ placed database of ``hz_bank_timing`` was timed again with the reference pin, wh
 hold slack of +129.9 ps at ``WC`` and +59.0 ps at ``BC`` after the repair above, so most of its
 1,079 hold buffers only made up for the fixed delay.
 
-4.2 Read data buffer write port
--------------------------------
+4.2 Hold at the data buffer macros
+----------------------------------
 
 An earlier layout of ``hz_axi_front`` stopped in hold repair at -354 ps on the write data pins of
 the read data buffer macros, which are driven straight from the unit's input ports. The
@@ -234,8 +246,64 @@ from flip-flops into the macros therefore fail hold whether or not a register st
 them, so the register was removed again and the final RTL is that of the earlier revisions. Two
 clock tree settings for the macro sinks, clusters of one macro pin and clusters of two with balanced
 levels (``CTS_ARGS`` on the command line, from the placement of revision 87e1c12), made the worst
-slack before repair -308.9 ps and were not kept. The macro clock tree is the open problem of this
-unit.
+slack before repair -308.9 ps and were not kept.
+
+The layout of the final RTL (revision 5f3e8dc) showed that the macros' own hold requirement is now
+the larger cause. The ``fakeregfile`` Liberty files give no clock tree path delay for ``wclk`` and
+``rclk``, so clock tree synthesis treats the macro clock pins as sinks without insertion delay,
+builds them a tree of their own and balances it against the flip-flops. In that placement the macro
+clock pins saw the clock from 233.6 to 294.7 ps at ``BC`` and the flip-flops from 252.5 to
+295.7 ps, so the macro tree was no longer late as a whole. Single macros still saw the clock up to
+49 ps after the flip-flop that the input delay refers to.
+
+Even without skew, the 50 ps hold of a macro input and the 50 ps clock uncertainty put the required
+time 100 ps after the clock edge. The write data of the write data buffer comes from flip-flops
+with a clock-to-output of 51.3 ps at ``BC``, and that of the read data buffer from input ports with
+50 ps of minimum input delay and a port buffer of about 21 ps. These pins therefore need about
+45 ps and 25 ps of added delay before any skew is counted. The 25 macros have 2,600 input pins
+besides their clocks, and 1,103 of them failed hold at ``BC`` before repair. With the default tree, hold
+repair inserted 8,637 ``BUFx2`` buffers of about 16 ps each and stopped at its buffer limit
+(RSZ-0060) with -31.9 ps left (section 4.1).
+
+The following table gives the clock tree settings that were tried on that placement. Each was run
+as clock tree synthesis alone on the placed database of revision 5f3e8dc, with the options added to
+those of the flow, and timed at ``BC`` with estimated parasitics before hold repair. The failing
+endpoints are those of the whole unit.
+
+==============================================================  ==============  ==============  ==========  =========
+Options                                                         Macro clock     Flip-flop       Worst hold  Failing
+                                                                pins (ps)       clock (ps)      (ps)        endpoints
+==============================================================  ==============  ==============  ==========  =========
+none (the flow's own)                                           233.6 to 294.7  252.5 to 295.7  -74.2       1,607
+``-no_insertion_delay``                                         232.9 to 351.0  225.3 to 304.5  -143.4      1,575
+``-macro_clustering_size 2 -macro_clustering_max_diameter 20``  231.1 to 347.5  252.7 to 295.9  -126.0      1,627
+``-macro_clustering_max_diameter 20``                           250.2 to 301.2  245.7 to 288.9  -93.7       1,599
+``-sink_clustering_size 10 -sink_clustering_max_diameter 25``   249.2 to 310.3  260.4 to 295.8  -81.3       1,240
+==============================================================  ==============  ==============  ==========  =========
+
+One tree for all sinks put up to eight macro clock pins of 25 fF each on one leaf buffer, with a
+slew of 327 ps. A cluster per macro left the upper levels of the macro tree with long unbuffered
+wires. Smaller flip-flop clusters made the flip-flop tree later, but the tool then inserted a delay
+buffer of about 90 ps in front of the macro tree to balance the two, and
+``-delay_buffer_derate 0`` gave the same tree and the same figures. No setting brought the macro
+clock pins the 25 to 45 ps ahead of the flip-flops that their inputs need, so the flow's own tree
+is kept.
+
+The fix is in hold repair. ``HB4xp67``, the platform's hold buffer, gives about 38 ps at ``BC`` for
+1.4 times the area of ``BUFx2``, and hold repair chooses its buffer by delay per area. The platform
+keeps it on the dont-use list with the other cells of fractional drive, so ``syn/config.mk`` takes
+it off that list for ``hz_axi_front`` alone. On the clock tree of the first row above, hold repair
+then inserted 6,125 buffers and left every endpoint with +5.0 ps or more before the final
+legalization, and +2.0 ps after it. With the cell allowed, the flow also used it for all 2,612 port
+buffers. On the worst path from an input port to an output port the two port buffers then took
+204 ps at ``WC``, and its setup slack was -10.9 ps after clock tree synthesis in revision c23b4fe.
+``syn/config.mk`` therefore keeps the port buffers at ``BUFx2`` for this unit.
+
+The hold buffers sit beside the read data buffer macros on the write data nets from the input
+ports, and global routing of revision 12128a1 ended its 30 congestion iterations with 91 overflows
+there, which stops the flow. ``syn/config.mk`` therefore lets global routing finish with them
+(``-allow_congestion``) for this unit, and the detailed router must clear them, as the router DRC
+count of the check in section 4 requires.
 
 4.3 Layout results
 ------------------
@@ -275,8 +343,8 @@ memory was exhausted. The following table gives the state of the other units.
 ==================  ========  ======  =================================================
 Unit                Revision  Cells   Result
 ==================  ========  ======  =================================================
-``hz_axi_front``    87e1c12   41,138  stopped in clock tree synthesis at the hold
-                                      buffer limit (section 4.2)
+``hz_axi_front``    dc2fd5f   39,476  hold repaired in clock tree synthesis, layout
+                                      not finished (below)
 ``hz_prac``         none              not laid out
 ``hz_csr``          none              not laid out
 ``hz_sched``        none              not laid out
@@ -286,8 +354,15 @@ Unit                Revision  Cells   Result
 The restructured ``hz_prac``, ``hz_csr`` and ``hz_refresh`` and the changes of ``hz_sched`` and
 ``hz_req_queue`` were merged while these runs were under way, the last two near their end.
 ``hz_prac``, ``hz_csr``, ``hz_sched`` and ``hz_req_queue`` were not laid out, because a run of their
-size takes two hours or more on this machine. The cell count of ``hz_axi_front`` includes the
-register of section 4.2, which the final RTL does not have.
+size takes two hours or more on this machine.
+
+The layout of ``hz_axi_front`` ran with two threads beside four other layout runs, at a load
+average of 13 to 19. It was started from synthesis at revision 12128a1 and resumed at global
+routing with revision dc2fd5f, whose setting for that step is the only difference between the two
+(section 4.2). Synthesis gave 39,476 cells, of which 6,208 are flip-flops and 25 are register-file
+macros. Clock tree synthesis took 4 minutes and ended with hold repaired at both corners
+(section 4.1) and no setup violation. Detailed routing had not finished when these figures were
+written, so this layout has no sign-off report and ``scripts/check_pnr.py`` was not run on it.
 
 Layouts of older revisions, before the RTL changes and the constraint of section 1, passed every
 check for ``hz_refresh`` (WC setup +378.8 ps, BC hold +4.1 ps), ``hz_prac`` (+1,067.0 ps and
