@@ -343,8 +343,8 @@ memory was exhausted. The following table gives the state of the other units.
 ==================  ========  ======  =================================================
 Unit                Revision  Cells   Result
 ==================  ========  ======  =================================================
-``hz_axi_front``    dc2fd5f   39,476  hold repaired in clock tree synthesis, layout
-                                      not finished (below)
+``hz_axi_front``    dc2fd5f   39,476  hold repaired in clock tree synthesis, stopped
+                                      in global routing (below)
 ``hz_prac``         none              not laid out
 ``hz_csr``          none              not laid out
 ``hz_sched``        none              not laid out
@@ -356,13 +356,16 @@ The restructured ``hz_prac``, ``hz_csr`` and ``hz_refresh`` and the changes of `
 ``hz_prac``, ``hz_csr``, ``hz_sched`` and ``hz_req_queue`` were not laid out, because a run of their
 size takes two hours or more on this machine.
 
-The layout of ``hz_axi_front`` ran with two threads beside four other layout runs, at a load
-average of 13 to 19. It was started from synthesis at revision 12128a1 and resumed at global
-routing with revision dc2fd5f, whose setting for that step is the only difference between the two
-(section 4.2). Synthesis gave 39,476 cells, of which 6,208 are flip-flops and 25 are register-file
-macros. Clock tree synthesis took 4 minutes and ended with hold repaired at both corners
-(section 4.1) and no setup violation. Detailed routing had not finished when these figures were
-written, so this layout has no sign-off report and ``scripts/check_pnr.py`` was not run on it.
+The layout of ``hz_axi_front`` ran with two threads beside four other layout runs, at a load average
+of 13 to 19. It was started from synthesis at revision 12128a1 and resumed at global routing with
+revision dc2fd5f, whose setting for that step is the only difference between the two (section 4.2).
+Synthesis gave 39,476 cells, of which 6,208 are flip-flops and 25 are register-file macros. Clock
+tree synthesis took 4 minutes and ended with hold repaired at both corners (section 4.1) and no
+setup violation. Global routing then took 11 minutes for pin access and 11 minutes for its first
+pass, which ended with the 91 overflows of section 4.2. The incremental routing after the repair of
+the global routing step had run for 33 minutes without an end when the run was stopped, so detailed
+routing was not reached. This layout therefore has no router DRC count and no sign-off report, and
+``scripts/check_pnr.py`` was not run on it. The layout of ``hz_axi_front`` remains open.
 
 Layouts of older revisions, before the RTL changes and the constraint of section 1, passed every
 check for ``hz_refresh`` (WC setup +378.8 ps, BC hold +4.1 ps), ``hz_prac`` (+1,067.0 ps and
