@@ -257,13 +257,13 @@ clock pins saw the clock from 233.6 to 294.7 ps at ``BC`` and the flip-flops fro
 49 ps after the flip-flop that the input delay refers to.
 
 Even without skew, the 50 ps hold of a macro input and the 50 ps clock uncertainty put the required
-time 100 ps after the clock edge. The write data of the write data buffer comes from flip-flops
-with a clock-to-output of 51.3 ps at ``BC``, and that of the read data buffer from input ports with
-50 ps of minimum input delay and a port buffer of about 21 ps. These pins therefore need about
-45 ps and 25 ps of added delay before any skew is counted. The 25 macros have 2,600 input pins
-besides their clocks, and 1,103 of them failed hold at ``BC`` before repair. With the default tree, hold
-repair inserted 8,637 ``BUFx2`` buffers of about 16 ps each and stopped at its buffer limit
-(RSZ-0060) with -31.9 ps left (section 4.1).
+time 100 ps after the clock edge. The write data of the write data buffer comes from flip-flops with
+a clock-to-output of 51.3 ps at ``BC``, and that of the read data buffer from input ports with 50 ps
+of minimum input delay and a port buffer of about 21 ps. These pins therefore need about 45 ps and
+25 ps of added delay before any skew is counted. The 25 macros have 2,600 input pins besides their
+clocks, and 1,103 of them failed hold at ``BC`` before repair. With the default tree, hold repair
+inserted 8,637 ``BUFx2`` buffers of about 16 ps each and stopped at its buffer limit (RSZ-0060) with
+-31.9 ps left (section 4.1).
 
 The following table gives the clock tree settings that were tried on that placement. Each was run
 as clock tree synthesis alone on the placed database of revision 5f3e8dc, with the options added to
