@@ -61,3 +61,27 @@ export CORE_UTILIZATION     = 8
 export CTS_CLUSTER_SIZE     = 60
 export CTS_CLUSTER_DIAMETER = 100
 endif
+
+# The 2,600 input pins of the data buffer macros need 50 ps of hold, which
+# with the 50 ps clock uncertainty is more than the clock-to-output of the
+# flip-flops and the minimum input delay that drive them. Hold repair with
+# BUFx2, about 16 ps at BC, reached its buffer limit. The platform's hold
+# buffer HB4xp67 gives about 38 ps for 1.4 times the area, so it is taken
+# off the dont-use list, and every other cell of that list stays on it.
+# The port buffers are kept at BUFx2, because with HB4xp67 allowed the flow
+# put it on all 2,612 ports, and the two on the worst path from an input
+# port to an output port then took 204 ps at WC. Global routing ends with a
+# few overflows beside the read data buffer macros, where the hold buffers
+# crowd the write data nets, and they are left to the detailed router.
+ifeq ($(HZ_UNIT),hz_axi_front)
+export BUFFER_PORTS_ARGS       = -buffer_cell BUFx2_ASAP7_75t_R
+export GLOBAL_ROUTE_ARGS       = -congestion_iterations 30 \
+                                 -congestion_report_iter_step 5 -verbose \
+                                 -allow_congestion
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* \
+                                 *xp33_ASAP7* *xp5_ASAP7* *xp75_ASAP7* \
+                                 AOI31xp67_ASAP7* HB1xp67_ASAP7* \
+                                 HB2xp67_ASAP7* HB3xp67_ASAP7* \
+                                 INVxp67_ASAP7* NAND2xp67_ASAP7* \
+                                 NOR2xp67_ASAP7* OAI31xp67_ASAP7* SDF* ICG*
+endif
