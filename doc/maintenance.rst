@@ -261,6 +261,11 @@ on the bus no later than the following cycle, whichever applies last:
 * if the rank held a forced-refresh claim (section 2.2) at a: E + ceil(tRP / 8)
   + 2, where E is taken after the last REF of the unit. A REFsb unit leaves the
   other bank sets open, so a PREA and tRP may follow the last REFsb.
+* if an RFMab of the rank was on the bus at or before a + 2 and its tRFM had
+  not ended at a: E + 1, where E is the first cycle in which tRFM allows the
+  next RFMab (RFMab cycle + ceil(tRFM / 8)). Such an RFMab was decided before
+  the first request pulse, so it is a scheduled command (section 6.4) and does
+  not count as the rank's first RFMab of the episode.
 
 The forced claim and the refresh in progress are exclusive between the ranks,
 so the other rank always meets a + 60 and the first RFM on the subchannel meets
@@ -742,9 +747,11 @@ After a switch to demand mode, the first RFMab on the bus follows cycle x within
 the per-rank bound of section 3.2, within 63 cycles for a stop bound of at
 most 34. A scheduled RFMab that is still
 inside its tRFM in cycle x delays its rank's demand RFM until that tRFM ends,
-and the ``hz_prac`` monitor exempts such a switch. A quiet window takes the mode
-at its first cycle and completes with its slot even if the mode changes inside
-it.
+and the ``hz_prac`` monitor exempts such a switch. The per-rank checker keeps
+it and expects the demand RFM by the fourth rule of section 3.2, which also
+covers the slot RFMab of a quiet window that reaches the bus in x + 1. A quiet
+window takes the mode at its first cycle and completes with its slot even if
+the mode changes inside it.
 
 A demand episode still in force when periodic mode takes effect completes under
 demand rules. Its RFMs go ahead of every scheduled command of the rank: a quiet

@@ -180,6 +180,7 @@ module hz_refresh
         .i_stop_bound  (i_ctrl.stop_bound),
         .i_rfc1_cycles (nck_to_cycles(i_timing.t_rfc1)),
         .i_rfcsb_cycles(nck_to_cycles(i_timing.t_rfcsb)),
+        .i_rfm_cycles  (nck_to_cycles(i_timing.t_rfm)),
         .i_rp_cycles   (nck_to_cycles(i_timing.t_rp)),
         .i_issued1     (i_issued1)
     );

@@ -17,6 +17,7 @@ module hz_refresh_alert_check
     input logic    [    STOP_W-1:0] i_stop_bound,
     input logic    [RULE_CYC_W-1:0] i_rfc1_cycles,
     input logic    [RULE_CYC_W-1:0] i_rfcsb_cycles,
+    input logic    [RULE_CYC_W-1:0] i_rfm_cycles,
     input logic    [RULE_CYC_W-1:0] i_rp_cycles,
     input issued_t                  i_issued1
 );
@@ -62,6 +63,19 @@ module hz_refresh_alert_check
     end
   end
 
+  // Cycles until the next RFMab is legal after the rank's last RFMab
+  logic [RULE_CYC_W-1:0] rfm_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rfm_busy_r <= '0;
+    end else if (bus_rfm) begin
+      rfm_busy_r <= i_rfm_cycles - 1'b1;
+    end else if (rfm_busy_r != '0) begin
+      rfm_busy_r <= rfm_busy_r - 1'b1;
+    end
+  end
+
   // ===========================================================================
   // Watch from the episode start to the first RFMab
   // ===========================================================================
@@ -73,6 +87,7 @@ module hz_refresh_alert_check
   logic [           1:0] tail_r;
   logic                  exempt;
   logic [RULE_CYC_W-1:0] arm_left;
+  logic                  slot_rfm;
 
   function automatic logic [RULE_CYC_W-1:0] max_cycles(logic [RULE_CYC_W-1:0] a,
                                                        logic [RULE_CYC_W-1:0] b);
@@ -81,10 +96,15 @@ module hz_refresh_alert_check
 
   // A rank inside tRFC1 at the start is served when its refresh ends. A rank
   // that holds a forced claim is served tRP after its unit ends, because a
-  // REFsb unit leaves the other bank sets open.
+  // REFsb unit leaves the other bank sets open. A scheduled RFMab still in
+  // its tRFM at the start delays the rank's demand RFM until the tRFM ends.
+  // An RFMab on the bus before the start plus MAINT_LATENCY was decided before
+  // the arm, so it is the slot command of a quiet window and not the episode's
+  // own. It does not end the watch and is treated as still in its tRFM.
   logic [RULE_CYC_W-1:0] forced_extra;
 
   assign forced_extra = i_rp_cycles + 1'b1;
+  assign slot_rfm = bus_rfm && (int'(age_r) < MAINT_LATENCY);
 
   always_comb begin
     arm_left = RULE_CYC_W'(unsigned'(ARM_LEFT));
@@ -95,12 +115,16 @@ module hz_refresh_alert_check
     end else if (!i_same_bank) begin
       arm_left = max_cycles(arm_left, ref_busy_r);
     end
+    arm_left = max_cycles(arm_left, bus_rfm ? i_rfm_cycles : rfm_busy_r);
 
     left_nxt = (left_r != '0) ? left_r - 1'b1 : '0;
     if (bus_ref && forced_r) begin
       left_nxt = max_cycles(left_nxt, ref_cycles + forced_extra);
     end else if (bus_refab && (int'(age_r) < MAINT_LATENCY)) begin
       left_nxt = max_cycles(left_nxt, ref_cycles);
+    end
+    if (slot_rfm) begin
+      left_nxt = max_cycles(left_nxt, i_rfm_cycles);
     end
   end
 
@@ -118,7 +142,7 @@ module hz_refresh_alert_check
       forced_r <= i_forced;
       tail_r   <= 2'(unsigned'(MAINT_LATENCY));
     end else if (watch_r) begin
-      if (bus_rfm) begin
+      if (bus_rfm && !slot_rfm) begin
         watch_r <= 1'b0;
       end
       left_r <= left_nxt;
