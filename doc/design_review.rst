@@ -27,7 +27,7 @@ it. Tests that fail are named with their result and are listed in dv/known_issue
        commands go on the issued bus. PRE is eligible only for a bank with no column candidate.
      - Top-level ``r1_maint`` (REFsb, REFab and an ABO drain one to three cycles after an ACT, WR
        and RD), unit ``hz_bank_timing`` ``r1_maint``, unit ``hz_refresh`` ``t_r1_refab``,
-       ``t_r1_refsb`` and ``t_refsb_rrefd``, the pipeline Murphi model (doc/models.rst). The PRE
+       ``t_r1_refsb`` and ``t_refsb_rrefd``, the pipeline Murphi model (Hazelton-DMC protocol models, section 3). The PRE
        of a bank whose row the starving head hits is covered by unit ``hz_sched``
        ``head_row_kept`` and the proof tasks ``sched:prove`` (S3) and ``sched:wait3`` (section 4).
    * - R2
@@ -50,7 +50,7 @@ it. Tests that fail are named with their result and are listed in dv/known_issue
        starvation threshold, with its write bandwidth and W stall cycles reported in the README),
        unit ``hz_sched`` direction tests, ``dir_cap_turn`` and ``dir_cap_share``. The starvation
        bound that the writer falls back on is proved by ``sched:wait`` and ``sched:wait3``
-       (doc/formal.rst, section 4.2) on harnesses with one write entry. The term of a write head
+       (Formal verification, section 4.2) on harnesses with one write entry. The term of a write head
        that follows another write to its bank group, with the cycles lost to grants of other
        starving entries charged to them, is checked by ``sched:head_charge`` to depth 30 on the
        harness with two write entries.
@@ -59,7 +59,7 @@ it. Tests that fail are named with their result and are listed in dv/known_issue
      - With weights 3 and 1 and a third domain holding one blocked write, credits never reload and
        the first two domains share 1:1.
      - Credits reload when no domain with an eligible request of the current direction has credit.
-     - Top-level ``shares_3to1`` (ratio 2.909), unit ``hz_sched`` ``share_3to1`` and
+     - Top-level ``shares_3to1`` (ratio 2.911), unit ``hz_sched`` ``share_3to1`` and
        ``share_3to1_equal``.
    * - R5
      - medium
@@ -68,7 +68,7 @@ it. Tests that fail are named with their result and are listed in dv/known_issue
      - The enqueue compare also sees the issuing command. Satisfied links are cleared for good and
        carry the generation of the entry they name.
      - Top-level ``r5_reuse``, unit ``hz_req_queue`` ``r5_reuse``, the messages Murphi model
-       (doc/models.rst).
+       (Hazelton-DMC protocol models, section 2.2).
    * - R6
      - high
      - A domain at its read cap or held by its budget stops the one burst splitter, and a throttled
@@ -96,7 +96,7 @@ it. Tests that fail are named with their result and are listed in dv/known_issue
        model checks the 63-cycle bound on every episode of every test. The proof task
        ``alert_rfm:cover`` reaches an ALERT_n fall during a REFab and during a REFsb, a second fall
        before the first RFM burst ends, and a fall with a write draining across a turnaround, all
-       within the 40 cycles over which ``alert_rfm:bmc_free`` checks F1 to F3 (doc/formal.rst,
+       within the 40 cycles over which ``alert_rfm:bmc_free`` checks F1 to F3 (Formal verification,
        section 4.1).
    * - R8
      - high
@@ -111,7 +111,8 @@ it. Tests that fail are named with their result and are listed in dv/known_issue
      - Single reads to one row give one ACT per tRC, and without a budget the other domains keep
        about 80 percent.
      - The activation budget is the containment. The specification recommends a budget of 16,
-       which meets 85 percent for single reads but not yet for a burst attacker.
+       which meets 85 percent for single reads (0.896) but not for a burst attacker (0.791 to 0.856
+       over eleven seeds at victim weight 8, 0.778 at equal weights).
      - Top-level ``hammer_budget`` seed 1 (single reads at equal weights, budget 16, against the
        run with the attacker idle) beside ``hammer_nobudget`` and ``hammer_spread``, figures in the
        README.
@@ -129,7 +130,7 @@ it. Tests that fail are named with their result and are listed in dv/known_issue
        mux estimates at 3.2 ns against 2.857 ns.
      - Stage 2 registers grant indexes and the issue stage reads the fields. Masks are precomputed
        in stage 1.
-     - ``make synth`` with the scheduler paths reported (doc/synthesis.rst, section 2). Every
+     - ``make synth`` with the scheduler paths reported (Synthesis and timing, section 2). Every
        unit meets 2857 ps at the slow corner before placement, the scheduler with +560.2 ps.
    * - R12
      - medium
@@ -224,7 +225,7 @@ same columns as section 1.
      - Stalls and RFMs go to the owner of the highest row of per-bank heavy-hitter tables (two
        entries per bank, Misra-Gries, top entry cleared by each RFM), named by a running maximum per
        rank. ALERT events still go to the domains among the last eight ACTs. The guarantee and what
-       the tracker can miss are stated in doc/maintenance.rst.
+       the tracker can miss are stated in Refresh, RFM and ALERT Back-Off, section 4.2.
      - Top-level ``maint_attr_warmup`` (warm-up with no ALERT, then a hammer) and
        ``maint_attr_budget`` (hammer at budget 4), both with the reference model's exact counter
        check, unit ``hz_prac`` ``t_attr_warmup`` and ``t_evt_timing``.
@@ -235,7 +236,7 @@ same columns as section 1.
      - A throttled entry with a dependant of another domain activates on the dependant's budget.
        The ACT counts against the dependant's pair and its trace field names that domain. A held
        dependant is replaced by a later request of another domain whose pair is free
-       (doc/interface.rst, section 3.5).
+       (Hazelton-DMC interface specification, section 3.5).
      - Top-level ``dep_write_read``, ``dep_read_write``, ``dep_first_held`` and
        ``dep_second_held`` (two dependants of two domains, one of them held, each served within
        its starvation bound, counters predicted by the reference model), unit ``hz_req_queue``
@@ -289,17 +290,17 @@ the same columns as section 1.
        reaches the bus in the cycle in which a read with a row hit becomes the head, and closes
        that read's row, so the head waits for a second activation.
      - Stage 2 drops a PRE to a bank in which an entry that can be the head in the next cycle
-       hits, and an ACT to a closed bank that such an entry needs (doc/scheduler.rst, section 7.1).
+       hits, and an ACT to a closed bank that such an entry needs (Scheduler, section 7.1).
      - Unit ``hz_sched`` ``head_row_kept`` (fails on the design before the fix), proof task
-       ``sched:wait3``. The top-level test ``head_pre_race`` cannot place the PRE and is a known
-       issue.
+       ``sched:wait3``, top-level ``head_pre_race`` seeds 1 and 2, which take the head cycle from
+       the command bus and place the PRE from two cycles before to three after it.
    * - L2
      - medium
      - A starving entry waits longer than the stated bound, because an older entry with a longer
        threshold takes the head over when it starts starving, and no entry is the head in the two
        cycles after each head is served.
      - The head is kept until its column command is granted, and the next head is found ahead, so
-       it takes over in the cycle after the grant. The bound of doc/scheduler.rst, section 7.2, is
+       it takes over in the cycle after the grant. The bound of the Scheduler specification, section 7.2, is
        restated from the remaining pipeline terms, and ``a_starve_bound`` and the harness bound
        follow the one formula.
      - ``sched:wait`` (abc pdr, one read and one write, bound 38), ``sched:wait3`` (abc bmc3,
@@ -326,6 +327,35 @@ the same columns as section 1.
        about 100 cycles but adds its weight to the debt, so the next turn comes 477 cycles later
        and a write waits 497 to 540 cycles against the 512 that ``write_stream`` allows.
      - A cycle of a turn adds no debt once the turn has served none of its writes for 32 cycles,
-       and a turn that ends with writes of its set pending starts no gap (doc/scheduler.rst,
+       and a turn that ends with writes of its set pending starts no gap (Scheduler,
        section 5).
      - Top-level ``write_stream`` seeds 1 to 6.
+   * - L5
+     - medium
+     - A domain's enable changes at an apply point in the cycle after an AR handshake. The read
+       response was formed in that later cycle, so it followed the new enable, while the
+       interface specification, section 3.3, decides it at address acceptance.
+     - The read splitter registers the domain enable of the AR in the handshake cycle beside the
+       other AR fields and forms the response from it.
+     - Unit ``hz_axi_front`` ``t_enable_change`` seeds 1 and 2 (fails on the design before the
+       fix), assertions ``a_new_resp`` of ``hz_axi_front_rd_split`` and ``a_r_resp`` of
+       ``hz_ddr5_mc``.
+   * - L6
+     - medium
+     - The queue counts the starvation wait in ticks of 16 cycles, so an entry turns starving up
+       to STARVE + 32 cycles after it is written, while the bound of section 7.2 of the Scheduler
+       specification added STARVE alone.
+     - The tick rule is stated in the Scheduler specification, section 7.1, and in the DOM_STARVE
+       field, and the bound contains a LAG term of 32 cycles.
+     - Unit ``hz_req_queue`` ``starve`` (window of the threshold plus 1 to 32 cycles),
+       ``a_starve_bound`` in every top-level test, top-level ``head_pre_race``.
+   * - L7
+     - low
+     - The simulation checker of the per-rank ALERT bound failed on two kinds of mode switch that
+       the Refresh, RFM and ALERT Back-Off specification, section 6.4, allows: a scheduled RFMab
+       still in its tRFM at the switch, and a slot RFMab on the bus just before the arm.
+     - The checker gives the armed bound the end of an RFMab in its tRFM plus one cycle, and
+       treats an RFMab of the first three cycles after the arm as one in progress.
+     - Top-level ``mix_modes`` seeds 202 and 203 (fail with the old checker), the maintenance,
+       periodic and mixed test lists, and a copy with a planted late RFM in which the checker
+       fires.
