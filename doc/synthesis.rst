@@ -313,30 +313,45 @@ count of the check in section 4 requires.
 
 The layout runs were made unit by unit on the small build with two or three threads each, with the
 flow commands of ``syn/run_pnr.sh`` (the layout step of ``make pnr`` with ``PNR_UNITS`` set to the
-unit) on a copy of the named revision. Other work kept the machine's load average between 20 and 48
-on eight cores and its free memory near zero, so every step took three to five times its usual time.
+unit) on a copy of the named revision. Four or five runs shared the machine's eight cores and 23 GB,
+beside other work, at a load average of 10 to 19.
 
-Three units passed every check of ``scripts/check_pnr.py``. The following table gives their
+Five units passed every check of ``scripts/check_pnr.py``. The synthesizable RTL of each of them
+and of the packages it uses is the same in the named revision as in the final RTL, because the
+later changes of those files are in their assertion blocks only. The following table gives their
 figures, with the cells counted after synthesis and the run time of the flow steps from synthesis
 to the final report.
 
 =================================  ================  ================  ================
-Check                              ``hz_refresh``    ``hz_dfi_if``     ``hz_bank_timing``
+Check                              ``hz_refresh``    ``hz_prac``       ``hz_sched``
 =================================  ================  ================  ================
-Revision                           f345e27           87e1c12           586b792
-Cells after synthesis              4,612             5,012             17,047
-Signal nets routed                 4,758 of 4,758    10,530 of 10,530  17,792 of 17,792
+Revision                           5f3e8dc           5f3e8dc           5f3e8dc
+Cells after synthesis              4,722             11,911            15,820
+Hold buffers of clock tree step    51                492               145
+Signal nets routed                 4,869 of 4,869    12,697 of 12,697  16,733 of 16,733
 Router DRC violations              0                 0                 0
-Setup slack, slow corner (WC)      +294.5 ps         +1,155.0 ps       +1,001.7 ps
-Hold slack, slow corner (WC)       +15.3 ps          +19.0 ps          +38.7 ps
-Setup slack, fast corner (BC)      +1,325.0 ps       +1,362.3 ps       +1,680.7 ps
-Hold slack, fast corner (BC)       +3.8 ps           +0.3 ps           +6.1 ps
-Run time                           13 min            61 min            127 min
+Setup slack, slow corner (WC)      +270.0 ps         +1,080.2 ps       +534.2 ps
+Hold slack, slow corner (WC)       +13.4 ps          +13.4 ps          +27.5 ps
+Setup slack, fast corner (BC)      +1,325.3 ps       +1,339.5 ps       +1,445.2 ps
+Hold slack, fast corner (BC)       +4.1 ps           +0.7 ps           +1.5 ps
+Run time                           19 min            98 min            91 min
 =================================  ================  ================  ================
 
-The RTL of ``hz_dfi_if`` and ``hz_bank_timing`` and the layout settings did not change after the
-revisions of their runs. ``hz_refresh`` changed after its run (section 4.4), so its layout is of
-the earlier RTL. ``hz_bank_timing`` was laid out with the fixed-delay constraint of revision 586b792. Its final
+=================================  ================  ================
+Check                              ``hz_dfi_if``     ``hz_bank_timing``
+=================================  ================  ================
+Revision                           87e1c12           586b792
+Cells after synthesis              5,012             17,047
+Signal nets routed                 10,530 of 10,530  17,792 of 17,792
+Router DRC violations              0                 0
+Setup slack, slow corner (WC)      +1,155.0 ps       +1,001.7 ps
+Hold slack, slow corner (WC)       +19.0 ps          +38.7 ps
+Setup slack, fast corner (BC)      +1,362.3 ps       +1,680.7 ps
+Hold slack, fast corner (BC)       +0.3 ps           +6.1 ps
+Run time                           61 min            127 min
+=================================  ================  ================
+
+``hz_bank_timing`` was laid out with the fixed-delay constraint of revision 586b792. Its final
 layout was therefore timed again with ``syn/signoff.tcl`` after reading the final
 ``syn/constraint.sdc``, and ``scripts/check_pnr.py`` passed on that report too: setup +830.3 ps
 and hold +65.6 ps at ``WC``, setup +1,583.0 ps and hold +6.1 ps at ``BC``. Its run time does not
@@ -346,18 +361,19 @@ memory was exhausted. The following table gives the state of the other units.
 ==================  ========  ======  =================================================
 Unit                Revision  Cells   Result
 ==================  ========  ======  =================================================
+``hz_req_queue``    5f3e8dc   30,477  REQ_QUEUE_RESULT
+``hz_csr``          5f3e8dc   28,466  killed by signal 9 in detailed routing when the
+                                      machine's memory ran out, after 99 minutes of
+                                      routing, with 770 violations left in the second
+                                      of its repair iterations, not run again
 ``hz_axi_front``    dc2fd5f   39,476  hold repaired in clock tree synthesis, stopped
                                       in global routing (below)
-``hz_prac``         none              not laid out
-``hz_csr``          none              not laid out
-``hz_sched``        none              not laid out
-``hz_req_queue``    none              not laid out
 ==================  ========  ======  =================================================
 
-The restructured ``hz_prac``, ``hz_csr`` and ``hz_refresh`` and the changes of ``hz_sched`` and
-``hz_req_queue`` were merged while these runs were under way, the last two near their end.
-``hz_prac``, ``hz_csr``, ``hz_sched`` and ``hz_req_queue`` were not laid out, because a run of their
-size takes two hours or more on this machine.
+The detailed routing of ``hz_csr`` and the first one of ``hz_req_queue`` reached a peak of 9.0 and
+8.9 GB. Two such runs beside the other work exceeded the machine's memory, so ``hz_req_queue`` was
+routed again from its global routing on its own. A layout of ``hz_csr`` needs its routing to run
+with no other large job beside it.
 
 The layout of ``hz_axi_front`` ran with two threads beside four other layout runs, at a load average
 of 13 to 19. It was started from synthesis at revision 12128a1 and resumed at global routing with
@@ -368,11 +384,9 @@ setup violation. Global routing then took 11 minutes for pin access and 11 minut
 pass, which ended with the 91 overflows of section 4.2. The incremental routing after the repair of
 the global routing step had run for 33 minutes without an end when the run was stopped, so detailed
 routing was not reached. This layout therefore has no router DRC count and no sign-off report, and
-``scripts/check_pnr.py`` was not run on it. The layout of ``hz_axi_front`` remains open.
-
-Layouts of older revisions, before the RTL changes and the constraint of section 1, passed every
-check for ``hz_refresh`` (WC setup +378.8 ps, BC hold +4.1 ps), ``hz_prac`` (+1,067.0 ps and
-+1.0 ps) and ``hz_sched`` (+625.7 ps and +3.6 ps). Those figures do not hold for the final RTL.
+``scripts/check_pnr.py`` was not run on it. The layout of ``hz_axi_front`` remains open. Its
+RTL is that of revision 5f3e8dc, one register short of the final RTL, which registers the domain
+enable of an accepted AR for its read response.
 
 4.4 Netlist simulation
 ----------------------

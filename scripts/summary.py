@@ -51,5 +51,5 @@ if not files:
     print("no result files")
 
 ok = passed and not failed and not unparsed
-print(f"{len(passed)} passed, {len(failed) + len(unparsed)} failed, {len(known_failed)} skipped")
+print(f"{len(passed)} passed, {len(failed) + len(unparsed)} failed, {len(known_failed)} known")
 sys.exit(0 if ok else 1)

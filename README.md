@@ -153,8 +153,8 @@ printed it.
 
 ## Known issues
 
-`dv/known_issues.txt` lists the failing checks that do not fail CI, and the first two items below
-are those. The other items are weaknesses or faults that no check of the suite fails on.
+`dv/known_issues.txt` lists the failing checks that do not fail CI, and the first three items
+below are those. The other items are weaknesses or faults that no check of the suite fails on.
 
 - `sched:wait3_cover` of `make formal` does not reach a wait one cycle short of the S4 bound (56
   cycles on two reads and one write) within depth 64, so that bound is not shown to be tight. The
@@ -170,6 +170,10 @@ are those. The other items are weaknesses or faults that no check of the suite f
   bound charges these cycles to the older write (Scheduler, section 7.2), and `sched:head_charge`
   checks every head with that charge to depth 30. The per-entry DRAM terms of the full-size bound
   rest on that argument and on `a_starve_bound` in simulation, not on a proof.
+- The bandwidth target of 0.85 is not met against a burst attacker. `hammer_budget` seed 2 keeps
+  0.856 at victim weight 8, but ten further seeds of the same run kept 0.791 to 0.828 on nine of
+  them and 0.855 on one (Refresh, RFM and ALERT Back-Off, section 4.3). Seed 302 (0.791) is a
+  listed known issue.
 - A starving head is kept until its column command is granted, so an older entry that starts
   starving while a head is held waits for that head. Service among starving entries is in the
   order in which they are seen starving, not strictly oldest first.
@@ -183,23 +187,20 @@ are those. The other items are weaknesses or faults that no check of the suite f
   through the refresh, so the readers lose up to about 100 bus cycles each time. The turn adds no
   debt once it has served nothing for 32 cycles. About half of the writer's ACTs in `write_stream`
   close unused.
-- The bandwidth target of 0.85 is not met against a burst attacker. `hammer_budget` seed 2 keeps
-  0.856 at victim weight 8, but ten further seeds of the same run kept 0.791 to 0.828 on nine of
-  them and 0.855 on one (Refresh, RFM and ALERT Back-Off, section 4.3). Seed 302 (0.791) is a
-  listed known issue.
 - A candidate dependant that is passed over is never recalled. When the first later request of
   another domain has a free pair, a second one is dropped, and if the first one's pair is held
   later the request waits for another candidate or a released pair (Hazelton-DMC interface
   specification, section 3.5).
-- Layout is shown for three of the eight units of the small build. `hz_axi_front` fails hold in
-  clock tree synthesis, because the flow builds a separate clock tree for its 50 register-file
-  macro clock pins, whose leaves reach the macros up to 203 ps after the registers that drive
-  them, and hold repair stopped at its buffer limit at -170.3 ps after 8,965 buffers (two
-  attempts, Synthesis and timing, section 4.2). `hz_req_queue`, `hz_sched`, `hz_prac` and `hz_csr`
-  were not laid out, and `hz_refresh` was laid out on its RTL before the refresh drop at a switch
-  to periodic mode. `hz_dfi_if` ends with +0.3 ps of hold at BC.
-- The small build synthesis and the netlist checks are of revision 9d287d2, before the last two
-  RTL changes (Synthesis and timing, section 4.4).
+- Layout is shown for five of the eight units of the small build, each on its final RTL:
+  `hz_refresh`, `hz_prac`, `hz_sched`, `hz_dfi_if` and `hz_bank_timing` (Synthesis and timing,
+  section 4.3). `hz_dfi_if` ends with +0.3 ps of hold at BC and `hz_prac` with +0.7 ps.
+  REQ_QUEUE_SENTENCE The detailed routing of `hz_csr` was killed by signal 9 after 99 minutes when
+  the machine's memory ran out beside other runs, and was not run again. `hz_axi_front` needs 25 to
+  45 ps of delay on each of its 2,600 macro input pins, because the macros' 50 ps hold and the
+  50 ps clock uncertainty exceed what their drivers give. Hold repair with `BUFx2` stopped at its
+  buffer limit, and with the platform's hold buffer `HB4xp67` hold was repaired but the run stopped
+  in global routing, congested beside the read data buffer macros, on the RTL before the read
+  response register (Synthesis and timing, section 4.2).
 - The per-rank ALERT check of the DRAM model takes the first refresh unit of a rank after the
   episode start as forced, because the command bus does not show whether the controller held a
   forced claim (tb_dram DDR5 subchannel model, section 4.3).
@@ -207,3 +208,20 @@ are those. The other items are weaknesses or faults that no check of the suite f
   build runs them, but the performance tests assume the full-size bank count and only `single_rw`
   is run on the small build.
 - Two reads of one block are kept in queue order, which the specification allows but does not need.
+- A write miss in write mode can close another domain's read row again and again before its
+  column command, because only hits of the current direction protect a row (Scheduler, section
+  3.1). In `mix_demand` seed 801 one read row was activated six times in 100 cycles, and the
+  victim's budget and the row's PRAC count pay for each ACT.
+- Writes with no reads behind them drain slowly once the write queue is below its low watermark,
+  because the scheduler returns to read mode and waits the read idle time again (Scheduler, section
+  5). In `maint_alert_turnaround` seed 201, 6,353 writes took about 30,000 cycles.
+- No top-level test changes a domain's enable at an apply point next to an AR or AW handshake. The
+  read response rule is checked by the unit test `t_enable_change` of `hz_axi_front` and by the
+  assertion `a_r_resp` of the top.
+- `make lint` checks the full-size build only. With `HZ_REDUCED` Verilator gives 19 warnings and
+  slang 11 errors, and in the small build the domain registers and counters of domains 8 to 15
+  answer as those of domains 0 to 7 (Synthesis and timing, section 3).
+- The RTL is not formatted with one Verible option set. Most files match the defaults of
+  `verible-verilog-format`, the `hz_sched` files match indented port and parameter lists, and
+  `hz_ddr5_mc`, `hz_pkg`, `hz_axi_front_wr`, `hz_req_queue_entry`, `hz_ram_1r1w`, `hz_fifo` and a
+  few others match neither. The repository has no formatter configuration.
