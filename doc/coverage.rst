@@ -103,22 +103,22 @@ first.
 4 Results
 =========
 
-The figures below come from ``make test`` and ``make coverage`` of revision 2d1f23f, run by
+The figures below come from ``make test`` and ``make coverage`` of revision 2c44ac0, run by
 ``.ci/run`` on a clean clone on an 8-core machine. The run contains every unit and top-level test
-of the suite (534 runs, the unit tests of ``hz_bank_timing`` without coverage, section 1). The
+of the suite (540 runs, the unit tests of ``hz_bank_timing`` without coverage, section 1). The
 following table gives the result of ``scripts/coverage.py`` on the merged file.
 
 =================  ==========  ===========  ============  =======
 Measure            Hit         Total        Excluded      Result
 =================  ==========  ===========  ============  =======
-RTL line points    544         555          46            98.0 %
-RTL branch points  748         756          34            98.9 %
+RTL line points    548         558          74            98.2 %
+RTL branch points  752         760          86            98.9 %
 Cover points       42          42           none          100 %
 =================  ==========  ===========  ============  =======
 
 Every cover point of section 3 was hit. The least covered files are ``hz_refresh_window.sv`` (6 of
 7 points), ``hz_csr.sv`` (48 of 54), ``hz_sched_elig.sv`` (14 of 15), ``hz_refresh_seq_cmd.sv``
-(31 of 33), ``hz_refresh_seq.sv`` (116 of 121), ``hz_sched_dir.sv`` (56 of 58), ``hz_refresh.sv``
+(31 of 33), ``hz_refresh_seq.sv`` (117 of 121), ``hz_sched_dir.sv`` (56 of 58), ``hz_refresh.sv``
 (44 of 45) and ``hz_refresh_policy.sv`` (56 of 57). The points not hit are listed at the end of
 ``build/coverage/report.txt``. Six are in the functions of ``hz_csr.sv`` that give the width and
 position of each timing register, which are evaluated at elaboration, and one is the saturation of

@@ -107,49 +107,51 @@ background and then calls `make lint`, `make elab`, `make test`, `make coverage`
 
 Each row of the following table gives one measured figure, the target of the requirements, the
 make target that measured it and the revision it was measured on. The figures of `make test` are
-those of the run of `.ci/run` on a clean clone of revision 2d1f23f, which holds the RTL and tests
+those of the run of `.ci/run` on a clean clone of revision 2c44ac0, which holds the RTL and tests
 of this revision. Synthesis and layout figures of earlier revisions say which RTL they hold.
 
 | Figure | Value | Target | Make target | Revision |
 |---|---|---|---|---|
-| Data-bus utilization, random 64-byte reads from four domains | 0.870 and 0.867 | at least 0.70 | `make test`, `util_random4` seeds 1, 2 | 2d1f23f |
-| Row hits across bank groups | 1.00 column command and 1.00 R beat per cycle | one column command and one R beat per cycle | `make test`, `throughput` | 2d1f23f |
-| Other domains' bandwidth under a single-row hammer by single reads, threshold 64, 350 ns RFM, budget 16, equal weights | 0.896 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 1 | 2d1f23f |
-| The same with a throttled burst attacker (multi-beat reads and writes) of weight 1 against 8 for each victim | 0.856 on seed 2, 0.791 on seed 302 (not met; 0.791 to 0.855 on ten further seeds) | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seeds 2, 302 | 2d1f23f |
-| The same with the burst attacker at equal weights (reported only) | 0.778 | none | `make test`, `hammer_budget` seed 3 | 2d1f23f |
-| The same without a budget (reported only) | 0.857 single reads, 0.788 bursts | none | `make test`, `hammer_nobudget` seeds 1, 2 | 2d1f23f |
-| The attacker's requests spread over rows and banks instead (reported only) | 0.912 single reads, 0.919 bursts at weight 1 against 8, 0.831 bursts at equal weights | none | `make test`, `hammer_spread` seeds 1 to 3 | 2d1f23f |
-| Share of two backlogged domains with weights 3:1 and a blocked write | 2.911 | 2.7 to 3.3 | `make test`, `shares_3to1` seeds 1, 2 | 2d1f23f |
-| Worst wait of a row-miss reader with threshold 256 beside row-hit streams | 311 to 318 cycles | within its bound of 6533 unblocked cycles (Scheduler, section 7.2) | `make test`, `starve_rowhit` seeds 1 to 6 | 2d1f23f |
-| Write bandwidth of a domain streaming writes at its write cap beside three random readers (reported only) | 0.027 to 0.029 of the bus, W stalled 73 to 78 cycles after its AW was taken | none | `make test`, `write_stream` seeds 1 to 6 | 2d1f23f |
-| Worst write wait of that domain | 287 to 369 cycles | below its threshold of 1024, at most 512 in the test | `make test`, `write_stream` seeds 1 to 6 | 2d1f23f |
-| First RFM after ALERT in demand mode, stop bound 34, per rank | 62 cycles | at most 63 cycles | `make test`, `maint_sb_bound` seeds 1, 2 | 2d1f23f |
-| Periodic RFM cycles with and without an attacker, with quotas, and with an ALERT in periodic mode | identical | identical | `make test`, `prd_determinism` seeds 1, 2, `prd_quiet_act`, `quota_determinism` | 2d1f23f |
-| A spy's ACT cycles while a victim activates the spy's bank 0, 1, 2 and 5 times per period | identical | identical | `make test`, `prd_noninterference` | 2d1f23f |
-| Activations per (domain, bank) per interval, ACTs around the boundary included | exact | never above the budget | `make test`, `budget_word` seeds 1, 2, `budget_boundary` | 2d1f23f |
-| Full-size synthesis, worst slack at the slow corner before placement | +283.6 ps (`hz_req_queue`), every unit non-negative | non-negative at 2857 ps | `make synth` | 2d1f23f |
-| Full-size synthesis, size | 667,926 cells, 49,740 flip-flops, 23 register-file macros | none | `make synth` | 2d1f23f |
-| Small build (`HZ_REDUCED`) synthesis, worst unit slack at the slow corner before placement | +921.3 ps (`hz_axi_front`), 152,464 cells | non-negative at 2857 ps | synthesis step of `make pnr`, timed with `syn/timing.tcl` | 9d287d2, before the last two RTL changes |
-| Small build netlist leaving reset from X, control outputs known, and `single_rw` on it | known in all 64 cycles checked, pass | every cycle, pass | netlist step of `make pnr` (`syn/gate_sim.sh`) | 9d287d2, before the last two RTL changes |
-| Small build layout of `hz_refresh`: nets routed, router DRC, setup and hold at WC and BC | 4,758 of 4,758, 0, WC setup +294.5 ps and hold +15.3 ps, BC setup +1,325.0 ps and hold +3.8 ps | all routed, none, no negative slack | layout step of `make pnr` with `PNR_UNITS=hz_refresh` | f345e27, before the refresh drop at a switch to periodic mode |
-| Small build layout of `hz_dfi_if`, the same checks | 10,530 of 10,530, 0, WC setup +1,155.0 ps and hold +19.0 ps, BC setup +1,362.3 ps and hold +0.3 ps | all routed, none, no negative slack | layout step of `make pnr` with `PNR_UNITS=hz_dfi_if` | 87e1c12, unit RTL unchanged up to 2d1f23f |
-| Small build layout of `hz_bank_timing`, the same checks, timed again with the final constraints | 17,792 of 17,792, 0, WC setup +830.3 ps and hold +65.6 ps, BC setup +1,583.0 ps and hold +6.1 ps | all routed, none, no negative slack | layout step of `make pnr` with `PNR_UNITS=hz_bank_timing`, then `syn/signoff.tcl` | 586b792, unit RTL unchanged up to 2d1f23f |
-| Small build layout of `hz_axi_front` | not met, stopped at the hold buffer limit of clock tree synthesis (-170.3 ps) | as above | layout step of `make pnr` with `PNR_UNITS=hz_axi_front` | 87e1c12 |
-| Small build layout of `hz_req_queue`, `hz_sched`, `hz_prac` and `hz_csr` | not run | as above | layout step of `make pnr` | none |
-
-The layout figures are those of Synthesis and timing, section 4.3. `.ci/run` on revision 2d1f23f
-took 20.0 minutes of wall time on an 8-core machine, with a full-size synthesis running beside it
-for the whole run. The CI aim is 30 minutes. The following table gives each stage as `.ci/run`
-printed it.
+| Data-bus utilization, random 64-byte reads from four domains | 0.870 and 0.867 | at least 0.70 | `make test`, `util_random4` seeds 1, 2 | 2c44ac0 |
+| Row hits across bank groups | 1.00 column command and 1.00 R beat per cycle | one column command and one R beat per cycle | `make test`, `throughput` | 2c44ac0 |
+| Other domains' bandwidth under a single-row hammer by single reads, threshold 64, 350 ns RFM, budget 16, equal weights | 0.896 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 1 | 2c44ac0 |
+| The same with a throttled burst attacker (multi-beat reads and writes) of weight 1 against 8 for each victim | 0.856 on seed 2, 0.791 on seed 302 (not met; 0.791 to 0.855 on ten further seeds) | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seeds 2, 302 | 2c44ac0 |
+| The same with the burst attacker at equal weights (reported only) | 0.778 | none | `make test`, `hammer_budget` seed 3 | 2c44ac0 |
+| The same without a budget (reported only) | 0.857 single reads, 0.788 bursts | none | `make test`, `hammer_nobudget` seeds 1, 2 | 2c44ac0 |
+| The attacker's requests spread over rows and banks instead (reported only) | 0.912 single reads, 0.919 bursts at weight 1 against 8, 0.831 bursts at equal weights | none | `make test`, `hammer_spread` seeds 1 to 3 | 2c44ac0 |
+| Share of two backlogged domains with weights 3:1 and a blocked write | 2.911 | 2.7 to 3.3 | `make test`, `shares_3to1` seeds 1, 2 | 2c44ac0 |
+| Worst wait of a row-miss reader with threshold 256 beside row-hit streams | 311 to 318 cycles | within its bound of 6533 unblocked cycles (Scheduler, section 7.2) | `make test`, `starve_rowhit` seeds 1 to 6 | 2c44ac0 |
+| Write bandwidth of a domain streaming writes at its write cap beside three random readers (reported only) | 0.027 to 0.029 of the bus, W stalled 73 to 78 cycles after its AW was taken | none | `make test`, `write_stream` seeds 1 to 6 | 2c44ac0 |
+| Worst write wait of that domain | 287 to 369 cycles | below its threshold of 1024, at most 512 in the test | `make test`, `write_stream` seeds 1 to 6 | 2c44ac0 |
+| First RFM after ALERT in demand mode, stop bound 34, per rank | 62 cycles | at most 63 cycles | `make test`, `maint_sb_bound` seeds 1, 2 | 2c44ac0 |
+| Periodic RFM cycles with and without an attacker, with quotas, and with an ALERT in periodic mode | identical | identical | `make test`, `prd_determinism` seeds 1, 2, `prd_quiet_act`, `quota_determinism` | 2c44ac0 |
+| A spy's ACT cycles while a victim activates the spy's bank 0, 1, 2 and 5 times per period | identical | identical | `make test`, `prd_noninterference` | 2c44ac0 |
+| Activations per (domain, bank) per interval, ACTs around the boundary included | exact | never above the budget | `make test`, `budget_word` seeds 1, 2, `budget_boundary` | 2c44ac0 |
+| Full-size synthesis, worst slack at the slow corner before placement | +283.6 ps (`hz_req_queue`), every unit non-negative | non-negative at 2857 ps | `make synth` | 2d1f23f, one register before the final RTL |
+| Full-size synthesis, size | 667,926 cells, 49,740 flip-flops, 23 register-file macros | none | `make synth` | 2d1f23f, one register before the final RTL |
+| Small build (`HZ_REDUCED`) synthesis, worst unit slack at the slow corner before placement | +921.4 ps (`hz_axi_front`), 153,022 cells, 17,135 flip-flops, 29 macros | non-negative at 2857 ps | synthesis step of `make pnr`, timed with `syn/timing.tcl` | 89122d9 (final RTL) |
+| Small build netlist leaving reset from X, control outputs known, and `single_rw` on it | known in all 64 cycles checked, pass | every cycle, pass | netlist step of `make pnr` (`syn/gate_sim.sh`) | 89122d9 (final RTL) |
+| Small build layout of `hz_req_queue`: nets routed, router DRC, setup and hold at WC and BC | 30,947 of 30,947, 0, WC setup +1,008.4 ps and hold +41.0 ps, BC setup +1,374.3 ps and hold +3.8 ps | all routed, none, no negative slack | layout step of `make pnr` with `PNR_UNITS=hz_req_queue` | 5f3e8dc, unit RTL as final |
+| Small build layout of `hz_sched`, the same checks | 16,733 of 16,733, 0, WC setup +534.2 ps and hold +27.5 ps, BC setup +1,445.2 ps and hold +1.5 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_sched` | 5f3e8dc, unit RTL as final |
+| Small build layout of `hz_refresh`, the same checks | 4,869 of 4,869, 0, WC setup +270.0 ps and hold +13.4 ps, BC setup +1,325.3 ps and hold +4.1 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_refresh` | 5f3e8dc, unit RTL as final |
+| Small build layout of `hz_prac`, the same checks | 12,697 of 12,697, 0, WC setup +1,080.2 ps and hold +13.4 ps, BC setup +1,339.5 ps and hold +0.7 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_prac` | 5f3e8dc, unit RTL as final |
+| Small build layout of `hz_dfi_if`, the same checks | 10,530 of 10,530, 0, WC setup +1,155.0 ps and hold +19.0 ps, BC setup +1,362.3 ps and hold +0.3 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_dfi_if` | 87e1c12, unit RTL as final |
+| Small build layout of `hz_bank_timing`, the same checks, timed again with the final constraints | 17,792 of 17,792, 0, WC setup +830.3 ps and hold +65.6 ps, BC setup +1,583.0 ps and hold +6.1 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_bank_timing`, then `syn/signoff.tcl` | 586b792, unit RTL as final |
+| Small build layout of `hz_csr` | not met: detailed routing killed by signal 9 when the machine's memory ran out, after 99 minutes with 770 violations left | as above | layout step of `make pnr` with `PNR_UNITS=hz_csr` | 5f3e8dc, unit RTL as final |
+| Small build layout of `hz_axi_front` | not met: hold repaired in clock tree synthesis with `HB4xp67`, stopped in global routing | as above | layout step of `make pnr` with `PNR_UNITS=hz_axi_front` | 12128a1 and dc2fd5f, one register before the final RTL |
+The layout figures are those of Synthesis and timing, section 4.3. `.ci/run` on a clean clone of
+revision 2c44ac0 took 22.8 minutes of wall time on an 8-core machine, with a full-size synthesis
+and a layout running beside it for the whole run. The CI aim is 30 minutes. The following table
+gives each stage as `.ci/run` printed it.
 
 | Stage | Wall time | Result |
 |---|---|---|
-| `make lint` | 30 s | pass |
-| `make elab` | 20 s | pass |
-| `make test` | 8.9 min | 533 passed, 0 failed, 1 known failure (the closing count of `scripts/summary.py`) |
-| `make coverage` | 8 s | 98.0 percent of lines and 98.9 percent of branches of `rtl/`, all 42 cover points hit (Coverage, section 4) |
-| `make mutants` | 8.2 min | 29 of the 30 planted faults killed, M27 survived and waived as equivalent (`dv/mutants/waivers.txt`) |
-| `make formal` (in the background from the start) | 20.0 min | 8 tasks and simulations passed, `sched:wait3_cover` failed at its time limit and is a known issue |
+| `make lint` | 26 s | pass |
+| `make elab` | 26 s | pass |
+| `make test` | 12.0 min | 539 passed, 0 failed, 1 known failure (the closing count of `scripts/summary.py`) |
+| `make coverage` | 8 s | 98.2 percent of lines (548 of 558) and 98.9 percent of branches (752 of 760) of `rtl/`, all 42 cover points hit (Coverage, section 4) |
+| `make mutants` | 9.8 min | 29 of the 30 planted faults killed, M27 survived and waived as equivalent (`dv/mutants/waivers.txt`) |
+| `make formal` (in the background from the start) | 22.8 min or less | 9 tasks and simulations passed, `sched:head` and `sched:wait3_cover` failed and are known issues |
 
 ## Known issues
 
@@ -191,11 +193,11 @@ below are those. The other items are weaknesses or faults that no check of the s
   another domain has a free pair, a second one is dropped, and if the first one's pair is held
   later the request waits for another candidate or a released pair (Hazelton-DMC interface
   specification, section 3.5).
-- Layout is shown for five of the eight units of the small build, each on its final RTL:
-  `hz_refresh`, `hz_prac`, `hz_sched`, `hz_dfi_if` and `hz_bank_timing` (Synthesis and timing,
-  section 4.3). `hz_dfi_if` ends with +0.3 ps of hold at BC and `hz_prac` with +0.7 ps.
-  REQ_QUEUE_SENTENCE The detailed routing of `hz_csr` was killed by signal 9 after 99 minutes when
-  the machine's memory ran out beside other runs, and was not run again. `hz_axi_front` needs 25 to
+- Layout is shown for six of the eight units of the small build, each on its final RTL:
+  `hz_req_queue`, `hz_sched`, `hz_refresh`, `hz_prac`, `hz_dfi_if` and `hz_bank_timing` (Synthesis
+  and timing, section 4.3). `hz_dfi_if` ends with +0.3 ps of hold at BC and `hz_prac` with +0.7 ps.
+  The detailed routing of `hz_csr` was killed by signal 9 after 99 minutes when the machine's
+  memory ran out beside other runs. `hz_axi_front` needs 25 to
   45 ps of delay on each of its 2,600 macro input pins, because the macros' 50 ps hold and the
   50 ps clock uncertainty exceed what their drivers give. Hold repair with `BUFx2` stopped at its
   buffer limit, and with the platform's hold buffer `HB4xp67` hold was repaired but the run stopped
