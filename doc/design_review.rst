@@ -131,7 +131,9 @@ it. Tests that fail are named with their result and are listed in dv/known_issue
      - Stage 2 registers grant indexes and the issue stage reads the fields. Masks are precomputed
        in stage 1.
      - ``make synth`` with the scheduler paths reported (Synthesis and timing, section 2). Every
-       unit meets 2857 ps at the slow corner before placement, the scheduler with +560.2 ps.
+       unit meets 2857 ps at the slow corner before placement, the scheduler with +641.0 ps
+       (revision 89122d9). The small build of ``hz_sched`` passed its layout checks (section 4.3
+       of the same document).
    * - R12
      - medium
      - With a budget RAM word indexed by bank group, two ACTs of one domain to BG0 and BG1 one cycle

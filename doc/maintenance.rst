@@ -915,10 +915,11 @@ cycles before the boundary for the switch to demand mode and 5, 18, 28 or 58
 cycles before it for the switch to periodic mode, and not every pair of stop
 bound and offset is run.
 
-The heavy-hitter pipeline has been timed only before placement. ``hz_prac``
-meets the clock with +1,533.7 ps in the full-size synthesis of revision 2d1f23f
-(Synthesis and timing, section 2), and it has not been laid out on the final
-RTL. An earlier standalone Yosys and OpenSTA run of ``hz_prac_hh`` at the slow
+The heavy-hitter pipeline of the full size has been timed only before
+placement. ``hz_prac`` meets the clock with +1,559.4 ps in the full-size
+synthesis of revision 89122d9 (Synthesis and timing, section 2), and the small
+build of ``hz_prac`` passed its layout checks on the final RTL (Synthesis and
+timing, section 4.3). An earlier standalone Yosys and OpenSTA run of ``hz_prac_hh`` at the slow
 corner, with no buffer insertion, showed 0.70 ns of logic after the bank select
 on its worst path, the 64-to-1 read of a bank's entries and the row compare. The
 bank select register drives about 1,500 loads and relies on the buffering of

@@ -652,7 +652,7 @@ Maintenance commands on the issued bus and ``i_interval_start`` are not driven b
 9 Implementation
 ================
 
-``make synth`` of revision 2d1f23f gives ``hz_sched`` 4,246 registers and +560.2 ps of worst
+``make synth`` of revision 89122d9 gives ``hz_sched`` 4,246 registers and +641.0 ps of worst
 register slack at the slow corner before placement (Synthesis and timing, section 2). The head
 register and the kept banks of stage 2 (section 7.1) are kept off the pick paths of stage 2, which
 read the kept banks from registers with one bank lookup per entry beside the existing masks.

@@ -47,25 +47,27 @@ check and not sign-off.
 2 Full-size synthesis
 =====================
 
-``make synth`` of revision 2d1f23f, which holds the final RTL, gave 667,926 cells, of which 49,740
+``make synth`` of revision 89122d9, which holds the final RTL, gave 665,144 cells, of which 49,741
 are flip-flops and 23 are register-file macros, and every unit meets the clock at the slow corner
-before placement. The run took 37 minutes beside a run of ``.ci/run``, with a peak of 3.6 GB. The
-worst path of the whole design, ports included, has +283.6 ps of slack. The following table gives
-the registers and the worst register slack of each unit, with the figures of revision 5773884,
-the run before the last change of the request queue entry.
+before placement. The run took 66 minutes beside two layout runs and ``.ci/run``, with a peak of
+2.6 GB in synthesis. The worst path of the whole design, ports included, has +321.7 ps of slack,
+in the request queue entry's ``blocked_r``. The following table gives the registers and the worst
+register slack of each unit, with the figures of revision 2d1f23f, which lacks only the read
+response register of ``hz_axi_front_rd_split``, and of revision 5773884, the run before the last
+change of the request queue entry.
 
-==================  =========  ==========  ==========
-Unit                Registers  2d1f23f     5773884
-==================  =========  ==========  ==========
-``hz_axi_front``    9,817      +455.9      +455.9
-``hz_req_queue``    12,343     +283.6      -157.9
-``hz_bank_timing``  5,237      +1,111.3    +1,150.0
-``hz_sched``        4,246      +560.2      +560.2
-``hz_dfi_if``       1,173      +1,874.3    +1,874.3
-``hz_refresh``      1,043      +1,085.7    +1,106.8
-``hz_prac``         8,245      +1,533.7    +1,530.9
-``hz_csr``          7,659      +1,259.2    +1,259.2
-==================  =========  ==========  ==========
+==================  =========  ==========  ==========  ==========
+Unit                Registers  89122d9     2d1f23f     5773884
+==================  =========  ==========  ==========  ==========
+``hz_axi_front``    9,818      +455.9      +455.9      +455.9
+``hz_req_queue``    12,343     +321.7      +283.6      -157.9
+``hz_bank_timing``  5,237      +1,111.3    +1,111.3    +1,150.0
+``hz_sched``        4,246      +641.0      +560.2      +560.2
+``hz_dfi_if``       1,173      +1,874.3    +1,874.3    +1,874.3
+``hz_refresh``      1,043      +1,085.7    +1,085.7    +1,106.8
+``hz_prac``         8,245      +1,559.4    +1,533.7    +1,530.9
+``hz_csr``          7,659      +1,259.2    +1,259.2    +1,259.2
+==================  =========  ==========  ==========  ==========
 
 The scheduler, which failed by -110.8 ps in an earlier run, meets the clock with the registered
 live domains of the write-cap turn debt and the held head of the Scheduler

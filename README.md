@@ -127,8 +127,8 @@ of this revision. Synthesis and layout figures of earlier revisions say which RT
 | Periodic RFM cycles with and without an attacker, with quotas, and with an ALERT in periodic mode | identical | identical | `make test`, `prd_determinism` seeds 1, 2, `prd_quiet_act`, `quota_determinism` | 2c44ac0 |
 | A spy's ACT cycles while a victim activates the spy's bank 0, 1, 2 and 5 times per period | identical | identical | `make test`, `prd_noninterference` | 2c44ac0 |
 | Activations per (domain, bank) per interval, ACTs around the boundary included | exact | never above the budget | `make test`, `budget_word` seeds 1, 2, `budget_boundary` | 2c44ac0 |
-| Full-size synthesis, worst slack at the slow corner before placement | +283.6 ps (`hz_req_queue`), every unit non-negative | non-negative at 2857 ps | `make synth` | 2d1f23f, one register before the final RTL |
-| Full-size synthesis, size | 667,926 cells, 49,740 flip-flops, 23 register-file macros | none | `make synth` | 2d1f23f, one register before the final RTL |
+| Full-size synthesis, worst slack at the slow corner before placement | +321.7 ps (`hz_req_queue`), every unit non-negative | non-negative at 2857 ps | `make synth` | 89122d9 (final RTL) |
+| Full-size synthesis, size | 665,144 cells, 49,741 flip-flops, 23 register-file macros | none | `make synth` | 89122d9 (final RTL) |
 | Small build (`HZ_REDUCED`) synthesis, worst unit slack at the slow corner before placement | +921.4 ps (`hz_axi_front`), 153,022 cells, 17,135 flip-flops, 29 macros | non-negative at 2857 ps | synthesis step of `make pnr`, timed with `syn/timing.tcl` | 89122d9 (final RTL) |
 | Small build netlist leaving reset from X, control outputs known, and `single_rw` on it | known in all 64 cycles checked, pass | every cycle, pass | netlist step of `make pnr` (`syn/gate_sim.sh`) | 89122d9 (final RTL) |
 | Small build layout of `hz_req_queue`: nets routed, router DRC, setup and hold at WC and BC | 30,947 of 30,947, 0, WC setup +1,008.4 ps and hold +41.0 ps, BC setup +1,374.3 ps and hold +3.8 ps | all routed, none, no negative slack | layout step of `make pnr` with `PNR_UNITS=hz_req_queue` | 5f3e8dc, unit RTL as final |
