@@ -318,7 +318,7 @@ flow commands of ``syn/run_pnr.sh`` (the layout step of ``make pnr`` with ``PNR_
 unit) on a copy of the named revision. Four or five runs shared the machine's eight cores and 23 GB,
 beside other work, at a load average of 10 to 19.
 
-Six units passed every check of ``scripts/check_pnr.py``. The synthesizable RTL of each of them
+Seven units passed every check of ``scripts/check_pnr.py``. The synthesizable RTL of each of them
 and of the packages it uses is the same in the named revision as in the final RTL, because the
 later changes of those files are in their assertion blocks only. The following table gives their
 figures, with the cells counted after synthesis and the run time of the flow steps from synthesis
@@ -339,45 +339,53 @@ Hold slack, fast corner (BC)       +4.1 ps           +0.7 ps           +1.5 ps
 Run time                           19 min            98 min            91 min
 =================================  ================  ================  ================
 
-=================================  ================  ================  ================
-Check                              ``hz_req_queue``  ``hz_dfi_if``     ``hz_bank_timing``
-=================================  ================  ================  ================
-Revision                           5f3e8dc           87e1c12           586b792
-Cells after synthesis              30,477            5,012             17,047
-Hold buffers of clock tree step    96                813               1,079
-Signal nets routed                 30,947 of 30,947  10,530 of 10,530  17,792 of 17,792
-Router DRC violations              0                 0                 0
-Setup slack, slow corner (WC)      +1,008.4 ps       +1,155.0 ps       +1,001.7 ps
-Hold slack, slow corner (WC)       +41.0 ps          +19.0 ps          +38.7 ps
-Setup slack, fast corner (BC)      +1,374.3 ps       +1,362.3 ps       +1,680.7 ps
-Hold slack, fast corner (BC)       +3.8 ps           +0.3 ps           +6.1 ps
-Run time                           87 min            61 min            127 min
-=================================  ================  ================  ================
+=================================  ================  ================
+Check                              ``hz_req_queue``  ``hz_csr``
+=================================  ================  ================
+Revision                           5f3e8dc           5f3e8dc
+Cells after synthesis              30,477            28,466
+Hold buffers of clock tree step    96                711
+Signal nets routed                 30,947 of 30,947  28,540 of 28,540
+Router DRC violations              0                 0
+Setup slack, slow corner (WC)      +1,008.4 ps       +855.2 ps
+Hold slack, slow corner (WC)       +41.0 ps          +44.1 ps
+Setup slack, fast corner (BC)      +1,374.3 ps       +1,400.7 ps
+Hold slack, fast corner (BC)       +3.8 ps           +4.3 ps
+Run time                           87 min            95 min
+=================================  ================  ================
+
+=================================  ================  ================
+Check                              ``hz_dfi_if``     ``hz_bank_timing``
+=================================  ================  ================
+Revision                           87e1c12           586b792
+Cells after synthesis              5,012             17,047
+Hold buffers of clock tree step    813               1,079
+Signal nets routed                 10,530 of 10,530  17,792 of 17,792
+Router DRC violations              0                 0
+Setup slack, slow corner (WC)      +1,155.0 ps       +1,001.7 ps
+Hold slack, slow corner (WC)       +19.0 ps          +38.7 ps
+Setup slack, fast corner (BC)      +1,362.3 ps       +1,680.7 ps
+Hold slack, fast corner (BC)       +0.3 ps           +6.1 ps
+Run time                           61 min            127 min
+=================================  ================  ================
 
 ``hz_bank_timing`` was laid out with the fixed-delay constraint of revision 586b792. Its final
 layout was therefore timed again with ``syn/signoff.tcl`` after reading the final
 ``syn/constraint.sdc``, and ``scripts/check_pnr.py`` passed on that report too: setup +830.3 ps
 and hold +65.6 ps at ``WC``, setup +1,583.0 ps and hold +6.1 ps at ``BC``. Its run time does not
 count a first detailed routing that was killed by signal 9 after 26 minutes, when the machine's
-memory was exhausted, and that of ``hz_req_queue`` does not count a first one killed in the same
-way after 66 minutes. The second detailed routing of ``hz_req_queue`` ran from the global routing
-of the first run, took 46 minutes and reached a peak of 9.9 GB. The following table gives the state
-of the other units.
+memory was exhausted. The run times of ``hz_req_queue`` and ``hz_csr`` do not count a first
+detailed routing of each that was killed in the same way, after 66 and 99 minutes. Their second
+detailed routing ran from the global routing of the first run, with no other detailed routing
+beside it, and took 46 and 41 minutes at a peak of 9.9 and 9.6 GB. The following table gives the
+state of the other unit.
 
 ==================  ========  ======  =================================================
 Unit                Revision  Cells   Result
 ==================  ========  ======  =================================================
-``hz_csr``          5f3e8dc   28,466  killed by signal 9 in detailed routing when the
-                                      machine's memory ran out, after 99 minutes of
-                                      routing, with 770 violations left in the second
-                                      of its repair iterations, not run again
 ``hz_axi_front``    dc2fd5f   39,476  hold repaired in clock tree synthesis, stopped
                                       in global routing (below)
 ==================  ========  ======  =================================================
-
-The detailed routing of ``hz_csr`` and the first one of ``hz_req_queue`` reached 9.0 and 8.9 GB.
-Two such runs beside the other work exceeded the machine's memory. A layout of ``hz_csr`` needs its
-routing to run with no other large job beside it.
 
 The layout of ``hz_axi_front`` ran with two threads beside four other layout runs, at a load average
 of 13 to 19. It was started from synthesis at revision 12128a1 and resumed at global routing with

@@ -137,7 +137,7 @@ of this revision. Synthesis and layout figures of earlier revisions say which RT
 | Small build layout of `hz_prac`, the same checks | 12,697 of 12,697, 0, WC setup +1,080.2 ps and hold +13.4 ps, BC setup +1,339.5 ps and hold +0.7 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_prac` | 5f3e8dc, unit RTL as final |
 | Small build layout of `hz_dfi_if`, the same checks | 10,530 of 10,530, 0, WC setup +1,155.0 ps and hold +19.0 ps, BC setup +1,362.3 ps and hold +0.3 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_dfi_if` | 87e1c12, unit RTL as final |
 | Small build layout of `hz_bank_timing`, the same checks, timed again with the final constraints | 17,792 of 17,792, 0, WC setup +830.3 ps and hold +65.6 ps, BC setup +1,583.0 ps and hold +6.1 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_bank_timing`, then `syn/signoff.tcl` | 586b792, unit RTL as final |
-| Small build layout of `hz_csr` | not met: detailed routing killed by signal 9 when the machine's memory ran out, after 99 minutes with 770 violations left | as above | layout step of `make pnr` with `PNR_UNITS=hz_csr` | 5f3e8dc, unit RTL as final |
+| Small build layout of `hz_csr`, the same checks | 28,540 of 28,540, 0, WC setup +855.2 ps and hold +44.1 ps, BC setup +1,400.7 ps and hold +4.3 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_csr` | 5f3e8dc, unit RTL as final |
 | Small build layout of `hz_axi_front` | not met: hold repaired in clock tree synthesis with `HB4xp67`, stopped in global routing | as above | layout step of `make pnr` with `PNR_UNITS=hz_axi_front` | 12128a1 and dc2fd5f, one register before the final RTL |
 The layout figures are those of Synthesis and timing, section 4.3. `.ci/run` on a clean clone of
 revision 2c44ac0 took 22.8 minutes of wall time on an 8-core machine, with a full-size synthesis
@@ -193,11 +193,11 @@ below are those. The other items are weaknesses or faults that no check of the s
   another domain has a free pair, a second one is dropped, and if the first one's pair is held
   later the request waits for another candidate or a released pair (Hazelton-DMC interface
   specification, section 3.5).
-- Layout is shown for six of the eight units of the small build, each on its final RTL:
-  `hz_req_queue`, `hz_sched`, `hz_refresh`, `hz_prac`, `hz_dfi_if` and `hz_bank_timing` (Synthesis
-  and timing, section 4.3). `hz_dfi_if` ends with +0.3 ps of hold at BC and `hz_prac` with +0.7 ps.
-  The detailed routing of `hz_csr` was killed by signal 9 after 99 minutes when the machine's
-  memory ran out beside other runs. `hz_axi_front` needs 25 to
+- Layout is shown for seven of the eight units of the small build, each on its final RTL:
+  `hz_req_queue`, `hz_csr`, `hz_sched`, `hz_refresh`, `hz_prac`, `hz_dfi_if` and `hz_bank_timing`
+  (Synthesis and timing, section 4.3). `hz_dfi_if` ends with +0.3 ps of hold at BC and `hz_prac`
+  with +0.7 ps. The detailed routing of `hz_req_queue` and `hz_csr` needs about 10 GB, so two of
+  them beside other work exceed a 23 GB machine. `hz_axi_front` needs 25 to
   45 ps of delay on each of its 2,600 macro input pins, because the macros' 50 ps hold and the
   50 ps clock uncertainty exceed what their drivers give. Hold repair with `BUFx2` stopped at its
   buffer limit, and with the platform's hold buffer `HB4xp67` hold was repaired but the run stopped
