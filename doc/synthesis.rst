@@ -376,8 +376,8 @@ and hold +65.6 ps at ``WC``, setup +1,583.0 ps and hold +6.1 ps at ``BC``. Its r
 count a first detailed routing that was killed by signal 9 after 26 minutes, when the machine's
 memory was exhausted. The run times of ``hz_req_queue`` and ``hz_csr`` do not count a first
 detailed routing of each that was killed in the same way, after 66 and 99 minutes. Their second
-detailed routing ran from the global routing of the first run, with no other detailed routing
-beside it, and took 46 and 41 minutes at a peak of 9.9 and 9.6 GB. The following table gives the
+detailed routing ran from the global routing of the first run, after other runs had ended, and
+took 46 and 41 minutes at a peak of 9.9 and 9.6 GB. The following table gives the
 state of the other unit.
 
 ==================  ========  ======  =================================================
