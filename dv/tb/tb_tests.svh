@@ -1913,6 +1913,8 @@ endtask
 `include "tb_tests_mix.svh"
 `include "tb_tests_dep.svh"
 `include "tb_tests_head.svh"
+`include "tb_tests_order.svh"
+`include "tb_tests_limits.svh"
 
 // =============================================================================
 // Dispatch
@@ -1949,6 +1951,8 @@ task automatic run_test(string name);
       if (!handled) run_mix_test(name, handled);
       if (!handled) run_dep_test(name, handled);
       if (!handled) run_head_test(name, handled);
+      if (!handled) run_order_test(name, handled);
+      if (!handled) run_limits_test(name, handled);
       if (!handled) test_error($sformatf("unknown test %s", name));
     end
   endcase
