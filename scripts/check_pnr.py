@@ -2,10 +2,11 @@
 # =============================================================================
 # check_pnr.py : layout sign-off checks from the flow reports
 # =============================================================================
-"""Usage: check_pnr.py ROUTE_LOG SIGNOFF_REPORT
+"""Usage: check_pnr.py ROUTE_LOG SIGNOFF_REPORT, or check_pnr.py --placed REPORT
 
 Fails unless every signal net is routed, the detailed router ends with no
 DRC violation, and setup and hold slack are non-negative at both corners.
+With --placed only the timing of the placed whole small build is checked.
 """
 import pathlib
 import re
@@ -47,27 +48,31 @@ def number(lines, label, section):
 
 def main():
     if len(sys.argv) != 3:
-        fail("usage: check_pnr.py ROUTE_LOG SIGNOFF_REPORT")
+        fail("usage: check_pnr.py ROUTE_LOG SIGNOFF_REPORT, or --placed REPORT")
+    placed = sys.argv[1] == "--placed"
     results = []
 
     # Router DRC, last iteration of the detailed router
-    counts = re.findall(r"Number of violations = (\d+)", read(sys.argv[1]))
-    if not counts:
-        fail("no violation count in the detailed routing log")
-    results.append((int(counts[-1]) == 0, f"router DRC violations {counts[-1]}"))
+    if not placed:
+        counts = re.findall(r"Number of violations = (\d+)", read(sys.argv[1]))
+        if not counts:
+            fail("no violation count in the detailed routing log")
+        results.append((int(counts[-1]) == 0, f"router DRC violations {counts[-1]}"))
 
     found = sections(read(sys.argv[2]))
     if "error" in found:
         fail(" ".join(found["error"]))
-    for name in ("routing", "end") + tuple(f"corner {c}" for c in CORNERS):
+    needed = ("end",) + tuple(f"corner {c}" for c in CORNERS) + (() if placed else ("routing",))
+    for name in needed:
         if name not in found:
             fail(f"section '{name}' missing from the sign-off report")
 
     # Routing
-    checked = number(found["routing"], "nets checked", "routing")
-    unrouted = number(found["routing"], "nets unrouted", "routing")
-    results.append((checked > 0 and unrouted == 0,
-                    f"nets routed {int(checked - unrouted)} of {int(checked)}"))
+    if not placed:
+        checked = number(found["routing"], "nets checked", "routing")
+        unrouted = number(found["routing"], "nets unrouted", "routing")
+        results.append((checked > 0 and unrouted == 0,
+                        f"nets routed {int(checked - unrouted)} of {int(checked)}"))
 
     # Timing per corner
     for corner in CORNERS:
