@@ -194,10 +194,11 @@ banks and entries that receive identical inputs (``scorr``).
 ``make formal`` runs ``formal/run.sh``, which runs the tasks and the two harness simulations in
 parallel (``JOBS``, every core by default), prints one PASS or FAIL line each and a closing count,
 and fails on any failed, undecided, erroring or missing task. Each task is stopped after ``LIMIT``
-seconds (1200 by default) and then counts as failed. A failed task named in
-``dv/known_issues.txt`` is printed as KNOWN and does not fail the run, as a failing test of that
-list does not fail ``make test``. The script asks ``scripts/summary.py``, which applies that list
-for ``make test``, whether a failed task is named in it. The script runs each task on a copy of its
+seconds (1200 by default) and then counts as failed. The FAIL line of a task gives the return
+code and status of SymbiYosys and the failed assertions by name. A failure whose task and message
+match an entry of ``dv/known_issues.txt`` is printed as KNOWN and does not fail the run, and any
+other failure of that task does. The script asks ``scripts/summary.py``, which applies that list
+for ``make test``, whether a failure matches. The script runs each task on a copy of its
 ``.sby`` file with the small build define. For the cover tasks the copy also turns off the VCD
 traces, which take minutes per cover point for the whole harness. The witness files remain.
 

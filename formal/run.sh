@@ -58,7 +58,11 @@ run_proof() {
     # sby returns 0 on a failure only for a task with "expect fail"
     echo "PASS ${file}_$task counterexample as expected $(($(date +%s) - start))s"
   else
-    echo "FAIL ${file}_$task rc=$rc ${verdict:-no verdict} $(($(date +%s) - start))s"
+    # Failed assertions by name, for the known issues to match
+    local failed
+    failed=$(grep -oE 'failed assertion [^ ]+' "$dir.log" | cut -d' ' -f3 | sort -u | paste -sd,)
+    echo "FAIL ${file}_$task rc=$rc ${verdict:-no verdict}${failed:+ assertion $failed}" \
+      "$(($(date +%s) - start))s"
   fi
 }
 
@@ -93,11 +97,12 @@ export OUT LIMIT SIZES root
   for sim in $SIMS; do echo "sim $sim"; done
 } | xargs -P "$JOBS" -L 1 bash -c 'run_$0 "$1"' | tee "$OUT/results.txt"
 
-# Tasks listed in dv/known_issues.txt are reported but do not fail the run
+# Failures that match an entry of dv/known_issues.txt by task and message are
+# reported but do not fail the run
 known_failed=0
 while read -r verdict name rest; do
-  if python3 scripts/summary.py --known "$name"; then
-    echo "KNOWN $name $rest"
+  if python3 scripts/summary.py --known "$name" "$rest"; then
+    echo "KNOWN $verdict $name $rest"
     known_failed=$((known_failed + 1))
   fi
 done < <(grep '^FAIL' "$OUT/results.txt")
