@@ -18,18 +18,22 @@ one very large function that takes over an hour to build with it. The top-level 
 coverage of ``hz_bank_timing``.
 
 A point is a Verilator line block or branch of a file in ``rtl/``, counted once over all instances
-and all testbenches, and it is hit when any instance in any run hit it. The requirement is at
-least 90 percent of the line points and at least 90 percent of the branch points, and the target
-fails below either. The script also fails on a missing or empty data file, a line of the merged
-file that it cannot parse, a point of an unknown type, an exclusion that matches no source line,
-and a file with no points left. A run stopped by an assertion or a time-out writes no data, so
-its points count only if another run hit them.
+and all testbenches, and it is hit when any instance in any run hit it. The target is at least 90
+percent of the line points, at least 90 percent of the branch points, and every cover point of the
+test plan (section 3) hit by at least one run. ``make coverage`` fails when any of the three is
+missed. The script also fails on a missing or empty data file, a line of the merged file that it
+cannot parse, a point of an unknown type, a cover point of ``dv/cov/hz_cov_points.sv`` that is
+absent from the data, an exclusion that matches nothing, and a file with no points left. A run
+stopped by an assertion or a time-out writes no data, so its points count only if another run hit
+them.
 
 2 Exclusions
 ============
 
-Every exclusion is a line of ``dv/cov/exclusions.txt`` with its reason. The following table gives
-them.
+Every exclusion is a line of ``dv/cov/exclusions.txt`` with its reason. A ``guard`` or ``line``
+exclusion drops RTL lines from the percentages, and a ``cover`` exclusion drops one cover point,
+by name, from the cover point target. No cover point is excluded. The following table gives the
+exclusions.
 
 =====================  ===========================================================================
 Exclusion              Reason
@@ -53,7 +57,7 @@ from the command bus against the interval boundaries: a refresh that follows a w
 without one on its rank counts as postponed, and one beyond the refreshes of an interval (one
 REFab or four REFsb) counts as pulled in. Verilator returns no figures from ``get_coverage()``, so
 the counts are read from the data file. ``make coverage`` lists every cover point that no run hit,
-by name, and does not fail on them. The following table gives the points.
+by name, and fails if any is not excluded. The following table gives the points.
 
 ===================================  ======================================================
 Cover point                          Condition

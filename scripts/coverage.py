@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 # =============================================================================
-# coverage.py : RTL line and branch coverage against the target
+# coverage.py : RTL coverage and test plan cover points against the target
 # =============================================================================
 """Usage: coverage.py MERGED_DAT EXCLUSIONS REPORT [RUNS_WITHOUT_DATA]
 
 Reads the coverage file written by verilator_coverage --write, drops the
 excluded points, and prints the line and branch percentages over rtl/, the
-least covered files and every cover point of dv/cov/ that was never hit.
+cover points of dv/cov/ that no run hit and the least covered files. It fails
+below the line or branch target and on any cover point not hit and not
+excluded.
 """
 import collections
 import fnmatch
@@ -18,6 +20,7 @@ TARGET = 90.0
 COVER_FILE = "dv/cov/hz_cov_points.sv"
 POINT_RE = re.compile(r"^C '(?P<key>[^']*)' (?P<count>\d+)$")
 DIRECTIVE_RE = re.compile(r"^\s*`(ifdef|ifndef|elsif|else|endif)\b\s*(\w*)")
+COVER_RE = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b")
 
 
 def fail(message):
@@ -60,14 +63,15 @@ def read_points(path):
 # Exclusions
 # -----------------------------------------------------------------------------
 def read_exclusions(path):
-    """Rules: 'guard GLOB MACRO reason' or 'line GLOB REGEX reason'."""
+    """Rules: 'guard GLOB MACRO reason', 'line GLOB REGEX reason' or
+    'cover GLOB NAME reason'."""
     rules = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         text = line.strip()
         if not text or text.startswith("#"):
             continue
         parts = text.split("\t")
-        if len(parts) != 4 or parts[0] not in ("guard", "line") or not parts[3].strip():
+        if len(parts) != 4 or parts[0] not in ("guard", "line", "cover") or not parts[3].strip():
             fail(f"{path.name}:{number} exclusion needs kind, file, pattern and reason")
         rules.append((parts[0], parts[1], parts[2], number))
     return rules
@@ -105,7 +109,7 @@ def excluded_lines(files, rules):
     for name in files:
         source = pathlib.Path(name).read_text().splitlines()
         for kind, glob, pattern, rule in rules:
-            if not fnmatch.fnmatch(name, glob):
+            if kind == "cover" or not fnmatch.fnmatch(name, glob):
                 continue
             if kind == "guard":
                 hit = guarded_lines(source, pattern)
@@ -147,15 +151,26 @@ def main():
         fail("no RTL points in the coverage file")
     if not cover:
         fail(f"no cover points of {COVER_FILE} in the coverage file")
+    declared = {match[1] for match in map(COVER_RE.match, pathlib.Path(COVER_FILE).open())
+                if match}
+    for label in sorted(declared - set(cover)):
+        fail(f"cover point {label} of {COVER_FILE} is not in the coverage file")
 
     files = sorted({key[0] for key in rtl})
     for name in files:
         if not pathlib.Path(name).is_file():
             fail(f"source {name} not found")
     excluded, used = excluded_lines(files, rules)
+
+    # Cover point exceptions, by exact name
+    waived = {}
+    for kind, glob, pattern, rule in rules:
+        if kind == "cover" and fnmatch.fnmatch(COVER_FILE, glob) and pattern in cover:
+            waived[pattern] = rule
+            used.add(rule)
     for kind, glob, pattern, rule in rules:
         if rule not in used:
-            fail(f"exclusion on line {rule} matches no source line: {kind} {glob} {pattern}")
+            fail(f"exclusion on line {rule} matches nothing: {kind} {glob} {pattern}")
 
     totals = {"line": [0, 0], "branch": [0, 0]}
     dropped = {"line": 0, "branch": 0}
@@ -184,11 +199,18 @@ def main():
         ok &= verdict == "PASS"
         out.append(f"{verdict} rtl_{kind} {percent:.1f}% ({hit}/{total}, {dropped[kind]} excluded)"
                    f" target {TARGET:.0f}%")
-    unhit = sorted(label for label, count in cover.items() if count == 0)
-    # Cover points are reported, the target applies to lines and branches
-    out.append(f"NOTE cover_points {len(cover) - len(unhit)} of {len(cover)} hit")
+    counted = {label: count for label, count in cover.items() if label not in waived}
+    unhit = sorted(label for label, count in counted.items() if count == 0)
+    verdict = "FAIL" if unhit else "PASS"
+    ok &= not unhit
+    out.append(f"{verdict} cover_points {len(counted) - len(unhit)} of {len(counted)} hit"
+               f" ({len(waived)} excluded)")
     for label in unhit:
         out.append(f"  not hit: {label}")
+    for label in sorted(waived):
+        if cover[label]:
+            out.append(f"NOTE excluded cover point {label} was hit, exclusion on line"
+                       f" {waived[label]}")
     if no_data:
         out.append(f"NOTE {no_data} runs stopped before writing coverage data")
 
