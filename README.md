@@ -115,10 +115,10 @@ of this revision. Synthesis and layout figures of earlier revisions say which RT
 | Data-bus utilization, random 64-byte reads from four domains | 0.870 and 0.867 | at least 0.70 | `make test`, `util_random4` seeds 1, 2 | 2c44ac0 |
 | Row hits across bank groups | 1.00 column command and 1.00 R beat per cycle | one column command and one R beat per cycle | `make test`, `throughput` | 2c44ac0 |
 | Other domains' bandwidth under a single-row hammer by single reads, threshold 64, 350 ns RFM, budget 16, equal weights | 0.896 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 1 | 2c44ac0 |
-| The same with a throttled burst attacker (multi-beat reads and writes) of weight 1 against 8 for each victim | 0.856 on seed 2, 0.791 on seed 302 (not met; 0.791 to 0.855 on ten further seeds) | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seeds 2, 302 | 2c44ac0 |
-| The same with the burst attacker at equal weights (reported only) | 0.778 | none | `make test`, `hammer_budget` seed 3 | 2c44ac0 |
-| The same without a budget (reported only) | 0.857 single reads, 0.788 bursts | none | `make test`, `hammer_nobudget` seeds 1, 2 | 2c44ac0 |
-| The attacker's requests spread over rows and banks instead (reported only) | 0.912 single reads, 0.919 bursts at weight 1 against 8, 0.831 bursts at equal weights | none | `make test`, `hammer_spread` seeds 1 to 3 | 2c44ac0 |
+| The same with a throttled burst attacker (multi-beat reads and writes) of weight 1 against 8 for each victim | 0.856 on seed 2, not met on seed 302 with 0.791, not met on eight further seeds with 0.810 to 0.828 (0.855 on a ninth, Refresh, RFM and ALERT Back-Off, section 4.3) | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seeds 2, 302 | 2c44ac0 |
+| The same with the burst attacker at equal weights | not met with 0.778 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 3 | 2c44ac0 |
+| The same without a budget | 0.857 single reads, not met with 0.788 for bursts | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_nobudget` seeds 1, 2 | 2c44ac0 |
+| The attacker's requests spread over rows and banks instead | 0.912 single reads, 0.919 bursts at weight 1 against 8, not met with 0.831 for bursts at equal weights | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_spread` seeds 1 to 3 | 2c44ac0 |
 | Share of two backlogged domains with weights 3:1 and a blocked write | 2.911 | 2.7 to 3.3 | `make test`, `shares_3to1` seeds 1, 2 | 2c44ac0 |
 | Worst wait of a row-miss reader with threshold 256 beside row-hit streams | 311 to 318 cycles | within its bound of 6533 unblocked cycles (Scheduler, section 7.2) | `make test`, `starve_rowhit` seeds 1 to 6 | 2c44ac0 |
 | Write bandwidth of a domain streaming writes at its write cap beside three random readers (reported only) | 0.027 to 0.029 of the bus, W stalled 73 to 78 cycles after its AW was taken | none | `make test`, `write_stream` seeds 1 to 6 | 2c44ac0 |
@@ -155,8 +155,9 @@ gives each stage as `.ci/run` printed it.
 
 ## Known issues
 
-`dv/known_issues.txt` lists the failing checks that do not fail CI, and the first three items
-below are those. The other items are weaknesses or faults that no check of the suite fails on.
+`dv/known_issues.txt` lists the failures that do not fail CI, each by its run and its message,
+and the first three items below are those. The other items are weaknesses or faults that no check
+of the suite fails on.
 
 - `sched:wait3_cover` of `make formal` does not reach a wait one cycle short of the S4 bound (56
   cycles on two reads and one write) within depth 64, so that bound is not shown to be tight. The
@@ -172,10 +173,23 @@ below are those. The other items are weaknesses or faults that no check of the s
   bound charges these cycles to the older write (Scheduler, section 7.2), and `sched:head_charge`
   checks every head with that charge to depth 30. The per-entry DRAM terms of the full-size bound
   rest on that argument and on `a_starve_bound` in simulation, not on a proof.
-- The bandwidth target of 0.85 is not met against a burst attacker. `hammer_budget` seed 2 keeps
-  0.856 at victim weight 8, but ten further seeds of the same run kept 0.791 to 0.828 on nine of
-  them and 0.855 on one (Refresh, RFM and ALERT Back-Off, section 4.3). Seed 302 (0.791) is a
-  listed known issue.
+- The other domains keep less than the target of 0.85 of their unattacked bandwidth in the
+  following hammer runs (Measured results). No activation budget that meets the target against a
+  burst attacker has been found (Refresh, RFM and ALERT Back-Off, section 4.3). Only seed 302 of
+  `hammer_budget` fails `make test`, and it is listed in `dv/known_issues.txt`. The other runs
+  print their figure and pass.
+
+  | Attacker | Kept | Run |
+  |---|---|---|
+  | Bursts, weight 1 against 8, budget 16 | 0.791 | `hammer_budget` seed 302 |
+  | The same on further seeds | 0.810 to 0.828 | `hammer_budget` seeds 102, 202, 402 and 602 to 1002, run by hand (Refresh, RFM and ALERT Back-Off, section 4.3) |
+  | Bursts, equal weights, budget 16 | 0.778 | `hammer_budget` seed 3 |
+  | Bursts, no budget | 0.788 | `hammer_nobudget` seed 2 |
+  | Bursts spread over rows and banks, equal weights, budget 16 | 0.831 | `hammer_spread` seed 3 |
+
+  No test of revision 2c44ac0 measures an attacker that keeps many bursts to one row outstanding,
+  or a single-read hammer that also keeps writes to other rows of its bank, so the target is not
+  shown to be met against either.
 - A starving head is kept until its column command is granted, so an older entry that starts
   starving while a head is held waits for that head. Service among starving entries is in the
   order in which they are seen starving, not strictly oldest first.
