@@ -92,15 +92,34 @@ endfunction
 
 function automatic void test_finish(string reason = "");
   string verdict;
+  int unsigned further;
   if (test_done) return;
   test_done = 1;
-  if (reason == "" && model.errors != 0) reason = model.messages[0];
-  if (reason == "" && mon.errors != 0) reason = mon.messages[0];
+
+  // The verdict line names one error and counts the others, so that a known
+  // issue never excuses a second failure of its run
+  further = model.errors + mon.errors + u_dram.error_count() + test_errors + fabric.errors;
+  if (reason == "" && model.errors != 0) begin
+    reason = model.messages[0];
+    further--;
+  end
+  if (reason == "" && mon.errors != 0) begin
+    reason = mon.messages[0];
+    further--;
+  end
   if (reason == "" && u_dram.error_count() != 0) begin
     reason = $sformatf("tb_dram reports %0d rule violations", u_dram.error_count());
+    further -= u_dram.error_count();
   end
-  if (reason == "" && test_errors != 0) reason = test_messages[0];
-  if (reason == "" && fabric.errors != 0) reason = fabric.messages[0];
+  if (reason == "" && test_errors != 0) begin
+    reason = test_messages[0];
+    further--;
+  end
+  if (reason == "" && fabric.errors != 0) begin
+    reason = fabric.messages[0];
+    further--;
+  end
+  if (further != 0) reason = $sformatf("%s (further errors: %0d)", reason, further);
   print_summary();
   if (reason == "") $display("PASS %s", test_name);
   else $display("FAIL %s seed=%0d %s", test_name, seed, reason);
