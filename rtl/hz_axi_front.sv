@@ -198,6 +198,7 @@ module hz_axi_front
       .i_at_quota       (i_at_quota),
       .i_off_phase      (i_off_phase),
       .i_quota_clear    (i_quota_clear),
+      .i_enable         (i_ctrl.enable),
       .i_periodic       (i_ctrl.periodic),
       .i_prd_period     (i_ctrl.prd_period),
       .i_prd_quiet      (i_ctrl.prd_quiet),

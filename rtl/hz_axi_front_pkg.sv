@@ -20,8 +20,11 @@ package hz_axi_front_pkg;
   localparam int EXTENT_W = AXI_LEN_W + 7;
   localparam logic [SIZE_W-1:0] MAX_SIZE = 3'd6;
   localparam int BEATS_W = AXI_LEN_W + 1;
-  localparam int RANK_ADDR_BIT = 17;
   localparam int WDB_W = AXI_DATA_W + AXI_STRB_W;
+
+  // Rank bit of the byte address, above block offset, bank group, column and bank
+  localparam int RANK_ADDR_BIT = BLOCK_BYTES_W + BG_W + COL_BURST_W + BA_W;
+  localparam int RANK_SUM_W = ((RANK_ADDR_BIT > EXTENT_W) ? RANK_ADDR_BIT : EXTENT_W) + 1;
 
   // An AR slot is counted full for o_rd_domain_full when this many or fewer are free
   localparam int AR_FREE_MARGIN = 2;
@@ -175,24 +178,23 @@ package hz_axi_front_pkg;
   endfunction
 
   // Ranks covered from the start address to start plus AxLEN beats of AxSIZE.
-  // A burst of at most 16 KiB moves rank bit 17 only by a carry through bits
-  // 16:15. WRAP and FIXED are taken as INCR, which can only add a rank.
-  function automatic logic [NUM_RANKS-1:0] burst_ranks(logic [AXI_ADDR_W-1:0] addr,
+  // A burst spans less than the 2^RANK_ADDR_BIT bytes of one rank stripe, so
+  // these two addresses name every rank it covers. WRAP and FIXED are taken
+  // as INCR, which can only add a rank.
+  function automatic logic [NUM_RANKS-1:0] burst_ranks(logic [RANK_ADDR_BIT:0] addr,
                                                        logic [AXI_LEN_W-1:0] len,
                                                        logic [SIZE_W-1:0] size);
-    logic [EXTENT_W-1:0] extent;
-    logic [  EXTENT_W:0] low_sum;
-    logic                first_rank;
-    logic                last_rank;
-    logic [NUM_RANKS-1:0] ranks;
+    logic [RANK_SUM_W-1:0] start;
+    logic [RANK_SUM_W-1:0] last;
+    logic [ NUM_RANKS-1:0] ranks;
 
-    extent = EXTENT_W'(len) << size;
-    low_sum = {1'b0, addr[EXTENT_W-1:0] & ~((EXTENT_W'(1'b1) << size) - 1'b1)} + {1'b0, extent};
-    first_rank = addr[RANK_ADDR_BIT];
-    last_rank = first_rank ^ (low_sum[EXTENT_W] && (&addr[RANK_ADDR_BIT-1:EXTENT_W]));
-    ranks = '0;
-    ranks[first_rank] = 1'b1;
-    ranks[last_rank] = 1'b1;
+    start                  = '0;
+    start[RANK_ADDR_BIT:0] = addr & ~(((RANK_ADDR_BIT + 1)'(1'b1) << size) - 1'b1);
+    last                   = start + (RANK_SUM_W'(len) << size);
+
+    ranks                       = '0;
+    ranks[start[RANK_ADDR_BIT]] = 1'b1;
+    ranks[last[RANK_ADDR_BIT]]  = 1'b1;
     return ranks;
   endfunction
 

@@ -94,6 +94,11 @@ module hz_axi_front_rd_split
   // AR acceptance
   // ===========================================================================
   assign ar_domain     = domain_t'(i_axi_aruser);
+
+  // A build with fewer than 16 domains decodes the low bits of AxUSER
+  logic unused_user;
+  assign unused_user = ^i_axi_aruser;
+
   assign o_axi_arready = i_rst_n && (count_r[ar_domain] != slot_cnt_t'(AR_SLOTS_PER_DOMAIN));
   assign ar_accept     = i_axi_arvalid && o_axi_arready;
 

@@ -34,6 +34,7 @@ module hz_axi_front_wr
     input  logic [NUM_DOMAINS*NUM_BANKS-1:0]     i_at_quota,
     input  logic [NUM_RANKS*NUM_DOMAINS-1:0]     i_off_phase,
     input  logic [NUM_RANKS-1:0]                 i_quota_clear,
+    input  logic                                 i_enable,
     input  logic                                 i_periodic,
     input  logic [CYC_W-1:0]                     i_prd_period,
     input  logic [7:0]                           i_prd_quiet,
@@ -94,6 +95,9 @@ module hz_axi_front_wr
   logic      [   NUM_RANKS-1:0][NUM_DOMAINS-1:0] rank_quota_r;
   logic      [   NUM_RANKS-1:0][CYC_W-1:0] period_age_r;
   logic      [   NUM_RANKS-1:0][CYC_W-1:0] period_age_nxt;
+  logic      [   NUM_RANKS-1:0]            period_first_r;
+  logic      [   NUM_RANKS-1:0]            period_first_nxt;
+  logic      [   NUM_RANKS-1:0][CYC_W:0]   period_len;
   logic      [   NUM_RANKS-1:0]            period_mid_r;
   logic signed [ NUM_RANKS-1:0][CYC_W+1:0] period_room_r;
   logic signed [     CYC_W+1:0] stream_need;
@@ -162,6 +166,11 @@ module hz_axi_front_wr
   // because such a reservation is consumed only after the stream in W order
   // and could take the entries the stream waits for. Error bursts take nothing.
   assign aw_domain = domain_t'(i_axi_awuser);
+
+  // A build with fewer than 16 domains decodes the low bits of AxUSER
+  logic unused_user;
+  assign unused_user = ^i_axi_awuser;
+
   assign aw_beats = beats_t'(i_axi_awlen) + 1'b1;
   assign aw_resp = burst_resp(
       i_axi_awaddr, i_axi_awlen, i_axi_awsize, i_axi_awburst, i_dom_enable[aw_domain]
@@ -181,7 +190,7 @@ module hz_axi_front_wr
   // ranks where its domain is in phase, had no pair at quota, and has time
   // left in the period for two cycles a beat and the quiet window. The quota
   // bits are registered to keep the 1024-bit reduction off the AWREADY path.
-  assign aw_ranks = burst_ranks(i_axi_awaddr, i_axi_awlen, i_axi_awsize);
+  assign aw_ranks = burst_ranks(i_axi_awaddr[RANK_ADDR_BIT:0], i_axi_awlen, i_axi_awsize);
   assign stream_need = signed'({(CYC_W + 1)'(aw_beats), 1'b0});
 
   always_comb begin
@@ -207,21 +216,41 @@ module hz_axi_front_wr
     end
   end
 
+  // Period 0 runs from enable to the rank's first start, a whole period for
+  // rank 0 and half of one for rank 1. The clears of a disabled controller
+  // place its age 0 in the enable cycle, one cycle earlier than for a start,
+  // so it counts one cycle longer.
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      period_first_nxt[r] = i_quota_clear[r] ? !i_enable : period_first_r[r];
+      if (!period_first_nxt[r]) begin
+        period_len[r] = (CYC_W + 1)'(i_prd_period);
+      end else if (r == 0) begin
+        period_len[r] = (CYC_W + 1)'(i_prd_period) + 1'b1;
+      end else begin
+        period_len[r] = (CYC_W + 1)'(i_prd_period >> 1) + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rank_quota_r  <= '0;
-      period_age_r  <= '1;
-      period_mid_r  <= '0;
-      period_room_r <= '0;
+      rank_quota_r   <= '0;
+      period_age_r   <= '1;
+      period_first_r <= '0;
+      period_mid_r   <= '0;
+      period_room_r  <= '0;
     end else begin
-      period_age_r <= period_age_nxt;
+      period_age_r   <= period_age_nxt;
+      period_first_r <= period_first_nxt;
       for (int r = 0; r < NUM_RANKS; r++) begin
         for (int d = 0; d < NUM_DOMAINS; d++) begin
           rank_quota_r[r][d] <= !i_quota_clear[r] &&
                                 |i_at_quota[d*NUM_BANKS+r*BANKS_PER_RANK+:BANKS_PER_RANK];
         end
-        period_mid_r[r]  <= (period_age_nxt[r] != '0) && (period_age_nxt[r] < i_prd_period);
-        period_room_r[r] <= (CYC_W + 2)'(i_prd_period) - (CYC_W + 2)'(i_prd_quiet) -
+        period_mid_r[r]  <= (period_age_nxt[r] != '0) && (period_age_nxt[r] != '1) &&
+                            ((CYC_W + 1)'(period_age_nxt[r]) < period_len[r]);
+        period_room_r[r] <= (CYC_W + 2)'(period_len[r]) - (CYC_W + 2)'(i_prd_quiet) -
                             (CYC_W + 2)'(period_age_nxt[r]);
       end
     end

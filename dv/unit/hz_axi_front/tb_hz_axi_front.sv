@@ -17,6 +17,9 @@ module tb_hz_axi_front;
   localparam int AW_SLOTS = 8;  // AWs held from acceptance to B
   localparam int AW_FULL_FREE = 3;  // write status set below this many free
 
+  // Rank bit of the address map, above block offset, bank group, column and bank
+  localparam int RANK_BIT = 6 + $clog2(NUM_BG) + 6 + $clog2(BANKS_PER_BG);
+
   typedef struct {
     int     id;
     longint addr;
@@ -123,6 +126,9 @@ module tb_hz_axi_front;
   logic      [NUM_DOMAINS*NUM_BANKS-1:0] at_quota;
   logic      [NUM_DOMAINS*NUM_BANKS-1:0] at_quota_prev;
   logic      [NUM_RANKS*NUM_DOMAINS-1:0] off_phase;
+  ctrl_cfg_t                    ctrl_dut;
+  logic                         enable_r;
+  logic      [   NUM_RANKS-1:0] quota_clear;
 
   logic                         rd_enq_valid;
   logic      [BLOCK_ADDR_W-1:0] rd_enq_addr;
@@ -188,12 +194,12 @@ module tb_hz_axi_front;
       .o_axi_rlast      (rlast),
       .o_rd_domain_full (rd_domain_full),
       .o_wr_domain_full (wr_domain_full),
-      .i_ctrl           (ctrl),
+      .i_ctrl           (ctrl_dut),
       .i_dom_cfg        (dom_cfg),
       .i_dom_at_budget  (dom_at_budget),
       .i_at_quota       (at_quota),
       .i_off_phase      (off_phase),
-      .i_quota_clear    ('0),
+      .i_quota_clear    (quota_clear),
       .o_rd_enq_valid   (rd_enq_valid),
       .o_rd_enq_addr    (rd_enq_addr),
       .o_rd_enq_domain  (rd_enq_domain),
@@ -220,6 +226,12 @@ module tb_hz_axi_front;
       .i_wr_free_valid  (wr_free_valid),
       .i_wr_free_domain (wr_free_domain)
   );
+
+  // ENABLE follows enable_req one cycle later, so that the grid origin is known
+  always_comb begin
+    ctrl_dut        = ctrl;
+    ctrl_dut.enable = enable_r;
+  end
 
   initial begin
     clk = 1'b0;
@@ -250,6 +262,11 @@ module tb_hz_axi_front;
   logic [NUM_DOMAINS-1:0] budget_doms = '0;  // domains whose at-budget flag toggles
   logic [NUM_DOMAINS-1:0] periodic_doms = '0;  // domains whose quota and phase bits toggle
   bit check_first = 1'b0;
+  logic [NUM_RANKS*NUM_DOMAINS-1:0] off_phase_hold = '0;  // phase bits held set
+  bit enable_req = 1'b0;  // ENABLE from the next cycle on
+  longint grid_origin;  // first cycle with ENABLE set
+  longint aw_shown = -1;  // cycle in which the AW on the port was first presented
+  longint aw_taken;  // cycle of the last AW handshake
 
   // ===========================================================================
   // Scoreboard state
@@ -297,6 +314,8 @@ module tb_hz_axi_front;
   int stat_long;
   int stat_promised;
   int stat_flips;
+  int stat_room_trials;
+  longint aw_shown_last;
   int flip_count;
   bit first_ar_seen;
   bit first_aw_seen;
@@ -406,6 +425,48 @@ module tb_hz_axi_front;
   endfunction
 
   // ===========================================================================
+  // Periodic grid
+  // ===========================================================================
+  function automatic longint first_start(int k);
+    return grid_origin + ((k == 0) ? longint'(ctrl.prd_period) : longint'(ctrl.prd_period / 2));
+  endfunction
+
+  function automatic bit period_start(int k, longint c);
+    longint since;
+    since = c - first_start(k);
+    return (since >= 0) && ((since % longint'(ctrl.prd_period)) == 0);
+  endfunction
+
+  // Next period start of rank k at or after cycle c
+  function automatic longint next_start(int k, longint c);
+    longint n;
+    n = first_start(k);
+    while (n < c) n += longint'(ctrl.prd_period);
+    return n;
+  endfunction
+
+  // A long burst may start in the first cycle of a period, the cycle after its
+  // start or the enable cycle for period 0, and otherwise when the cycles from
+  // c up to the next start, both counted, hold two cycles a beat and QUIET
+  function automatic bit room_ok(int k, longint c, int beats);
+    longint prev;
+    longint first;
+    prev  = next_start(k, c) - longint'(ctrl.prd_period);
+    first = (prev >= first_start(k)) ? prev + 1 : grid_origin;
+    if (c == first) begin
+      return 1'b1;
+    end
+    return longint'(2 * beats + int'(ctrl.prd_quiet)) <= next_start(k, c) - c + 1;
+  endfunction
+
+  // Live caps saturate at the largest value of the build's field
+  function automatic logic [WQ_CNT_W-1:0] wr_cap_of(int value);
+    int top;
+    top = (1 << WQ_CNT_W) - 1;
+    return WQ_CNT_W'((value > top) ? top : value);
+  endfunction
+
+  // ===========================================================================
   // Acceptance bookkeeping
   // ===========================================================================
   task automatic ar_accepted(req_t r);
@@ -430,7 +491,7 @@ module tb_hz_axi_front;
     longint unsigned last;
     first = r.addr & ~((longint'(1) << r.size) - 1);
     last  = first + (longint'(r.len) << r.size);
-    return (((first >> 17) & 1) == k) || (((last >> 17) & 1) == k);
+    return (((first >> RANK_BIT) & 1) == k) || (((last >> RANK_BIT) & 1) == k);
   endfunction
 
   task automatic aw_accepted(req_t r);
@@ -584,6 +645,7 @@ module tb_hz_axi_front;
         fail("port active during reset");
       end
       clear_model_keep_stimulus();
+      aw_shown = -1;
     end else begin
       // ---------------------------------------------------------------------
       // Monitors
@@ -620,9 +682,15 @@ module tb_hz_axi_front;
           stat_flips++;
         end
       end
+      if (awvalid && (aw_shown < 0)) begin
+        aw_shown = cycle;
+      end
       if (awvalid && awready) begin
         aw_accepted(aw_cur);
         aw_slots_used++;
+        aw_taken = cycle;
+        aw_shown_last = aw_shown;
+        aw_shown = -1;
       end
 
       // W beat
@@ -867,6 +935,8 @@ module tb_hz_axi_front;
       dom_at_budget <= '0;
       at_quota      <= '0;
       off_phase     <= '0;
+      enable_r      <= 1'b0;
+      quota_clear   <= '0;
     end else begin
       // AR
       if (!arvalid || (arready && rst_n)) begin
@@ -985,12 +1055,24 @@ module tb_hz_axi_front;
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         dom_at_budget[d] <= budget_doms[d] && ($urandom_range(3) == 0);
         for (int k = 0; k < NUM_RANKS; k++) begin
-          off_phase[k*NUM_DOMAINS+d] <= periodic_doms[d] && ($urandom_range(3) == 0);
+          off_phase[k*NUM_DOMAINS+d] <= (periodic_doms[d] && ($urandom_range(3) == 0)) ||
+                                        off_phase_hold[k*NUM_DOMAINS+d];
           for (int b = 0; b < BANKS_PER_RANK; b++) begin
             at_quota[d*NUM_BANKS+k*BANKS_PER_RANK+b] <=
                 periodic_doms[d] && ($urandom_range(255) == 0);
           end
         end
+      end
+
+      // Enable and the quota clears of the periodic grid for the next cycle.
+      // Every disabled cycle clears, then each rank clears at its period
+      // starts, e + k x P for rank 0 and e + P / 2 + k x P for rank 1.
+      enable_r <= enable_req;
+      if (enable_req && !enable_r) begin
+        grid_origin = cycle + 1;
+      end
+      for (int k = 0; k < NUM_RANKS; k++) begin
+        quota_clear[k] <= ctrl.periodic && (!enable_req || period_start(k, cycle + 1));
       end
 
       // Write queue side
@@ -1213,8 +1295,8 @@ module tb_hz_axi_front;
       end
       wait_idle("bursts");
     end
-    dom_cfg[1].wr_cap = 6'd32;
-    dom_cfg[2].wr_cap = 6'd32;
+    dom_cfg[1].wr_cap = wr_cap_of(32);
+    dom_cfg[2].wr_cap = wr_cap_of(32);
     p_rready          = 60;
     p_w               = 70;
     queue_random(150, 150, 3, 4, 64, 0);
@@ -1273,9 +1355,9 @@ module tb_hz_axi_front;
     for (int round = 0; round < 4; round++) begin
       random_backpressure();
       for (int d = 0; d < NUM_DOMAINS; d++) begin
-        dom_cfg[d].wr_cap = WQ_CNT_W'(4 + $urandom_range(12));
+        dom_cfg[d].wr_cap = wr_cap_of(4 + $urandom_range(12));
       end
-      queue_random(400, 400, 16, 16, 16, 5);
+      queue_random(400, 400, NUM_DOMAINS, 16, 16, 5);
       wait_idle("random");
     end
   endtask
@@ -1436,6 +1518,145 @@ module tb_hz_axi_front;
     $display("STATS %s enable_toggles=%0d", test_name, stat_flips);
   endtask
 
+  // Time left in the RFM period before a long burst in periodic mode. Each
+  // trial restarts the grid, presents one long AW of domain 0 at a chosen
+  // cycle and expects it taken in the first cycle from then on in which every
+  // rank it covers has room.
+  task automatic period_trial(int period, int quiet, int beats, longint addr, int start_rank,
+                              int start_period, int lead);
+    req_t   r;
+    longint target;
+    longint expected;
+    bit     ok;
+
+    @(negedge clk);
+    enable_req      = 1'b0;
+    ctrl.prd_period = CYC_W'(period);
+    ctrl.prd_quiet  = 8'(quiet);
+    repeat (3) @(negedge clk);
+    enable_req = 1'b1;
+    repeat (2) @(negedge clk);
+
+    // Presented in cycle target, lead cycles ahead of the rank's period
+    // start, and no earlier than three cycles after enable
+    target = first_start(start_rank) + longint'(start_period) * longint'(period) - longint'(lead);
+    if (target < grid_origin + 3) begin
+      target = grid_origin + 3;
+    end
+    while (cycle < target - 2) @(negedge clk);
+    r = make_req(0, 1, addr, beats - 1, 6, 1);
+    r.lock = 1'b0;
+    aw_q.push_back(r);
+    aw_taken = -1;
+    wait_idle("period trial");
+
+    expected = aw_shown_last;
+    forever begin
+      ok = 1'b1;
+      for (int k = 0; k < NUM_RANKS; k++) begin
+        if (rank_touched(r, k) && !room_ok(k, expected, beats)) ok = 1'b0;
+      end
+      if (ok) break;
+      expected++;
+    end
+    if (aw_shown_last != target) begin
+      fail($sformatf("AW presented in cycle %0d, planned %0d", aw_shown_last, target));
+    end
+    if (aw_taken != expected) begin
+      fail($sformatf(
+           "%0d-beat AW at %h presented %0d cycles after enable taken after %0d, expected after %0d (period %0d, quiet %0d)",
+           beats, addr, target - grid_origin, aw_taken - grid_origin, expected - grid_origin,
+           period, quiet));
+    end
+    stat_room_trials++;
+  endtask
+
+  task automatic t_period_room();
+    longint rank_base[NUM_RANKS];
+    longint straddle;
+
+    for (int k = 0; k < NUM_RANKS; k++) begin
+      rank_base[k] = (longint'(k) << RANK_BIT) + 64'h1_0000_0000;
+    end
+    straddle = (longint'(1) << RANK_BIT) - 64'h100;
+    ctrl.periodic = 1'b1;
+    dom_cfg[0].wr_cap = wr_cap_of(2);
+
+    // 8 beats in period 0 of rank 1, 20 cycles before its first start
+    period_trial(682, 32, 8, rank_base[1], 1, 0, 20);
+
+    // Around the last cycle with room, in periods 0 and 1 of each rank
+    for (int k = 0; k < NUM_RANKS; k++) begin
+      for (int n = 0; n < 2; n++) begin
+        for (int delta = -2; delta <= 2; delta++) begin
+          int beats;
+          beats = 3 + $urandom_range(40);
+          period_trial(682, 32, beats, rank_base[k], k, n, 2 * beats + 32 - 1 + delta);
+        end
+      end
+    end
+
+    // Other periods and quiet windows, bursts over both ranks, and bursts
+    // longer than the period, which start only in a period's first cycle
+    for (int i = 0; i < 12; i++) begin
+      int period;
+      int quiet;
+      int beats;
+      int k;
+      period = 100 + $urandom_range(900);
+      quiet  = $urandom_range(255);
+      beats  = 3 + $urandom_range(60);
+      k      = $urandom_range(NUM_RANKS - 1);
+
+      // A burst over both ranks needs room in each, which the grids offer
+      // together only within half a period
+      if (i % 3 == 0) begin
+        quiet = $urandom_range(period / 4);
+        beats = 3 + $urandom_range((period / 2 - quiet) / 2 - 4);
+      end
+      period_trial(period, quiet, beats, (i % 3 == 0) ? straddle : rank_base[k], k,
+                   $urandom_range(2), $urandom_range(2 * beats + quiet + 10));
+    end
+    period_trial(200, 40, 100, rank_base[1], 1, 0, 30);
+    period_trial(200, 40, 100, rank_base[0], 0, 1, 1);
+    enable_req = 1'b0;
+    ctrl.periodic = 1'b0;
+    $display("STATS %s trials=%0d", test_name, stat_room_trials);
+  endtask
+
+  // Long bursts are placed in ranks by the rank bit of the build's map. The
+  // other candidate bit is set in the opposite way, so that a wrong bit
+  // places every burst in the other rank.
+  task automatic t_rank_bit();
+    longint rank_addr[NUM_RANKS];
+    int     other_bit;
+
+    other_bit = (RANK_BIT == 17) ? 14 : 17;
+    for (int k = 0; k < NUM_RANKS; k++) begin
+      rank_addr[k] = (longint'(k) << RANK_BIT) | (longint'(1 - k) << other_bit) | 64'h2_0000_0000;
+    end
+    dom_cfg[1].wr_cap = wr_cap_of(4);
+    for (int k = 0; k < NUM_RANKS; k++) begin
+      off_phase_hold = '0;
+      off_phase_hold[(1-k)*NUM_DOMAINS+1] = 1'b1;
+      for (int i = 0; i < 4; i++) begin
+        aw_q.push_back(make_req(1, 2, rank_addr[k] + 64 * longint'(i), 15 + 8 * i, 6, 1));
+      end
+      wait_idle($sformatf("long bursts to rank %0d with rank %0d off phase", k, 1 - k));
+      stat_room_trials++;
+
+      // Off phase in its own rank, a burst waits until the phase returns
+      off_phase_hold = '0;
+      off_phase_hold[k*NUM_DOMAINS+1] = 1'b1;
+      aw_q.push_back(make_req(1, 2, rank_addr[k], 15, 6, 1));
+      repeat (200) @(posedge clk);
+      off_phase_hold = '0;
+      wait_idle("long burst after its phase returns");
+      stat_room_trials++;
+    end
+    $display("STATS %s rank_bit=%0d trials=%0d", test_name, RANK_BIT, stat_room_trials);
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1467,6 +1688,8 @@ module tb_hz_axi_front;
       "t_domain_full":   t_domain_full();
       "t_long_burst":    t_long_burst();
       "t_enable_change": t_enable_change();
+      "t_period_room":   t_period_room();
+      "t_rank_bit":      t_rank_bit();
       default:           fail($sformatf("unknown test %s", test_name));
     endcase
 
