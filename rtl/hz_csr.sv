@@ -89,8 +89,10 @@ module hz_csr
   assign hit_timing = (addr >= REG_TIMING_BASE) && (int'(timing_offset) < NUM_TIMING_REGS);
   assign timing_index = timing_offset[4:0];
 
-  // Per-domain shadow blocks, 0x200 to 0x3FF
-  assign dom_index = addr[8:5];
+  // Per-domain shadow blocks, 0x200 to 0x3FF. The map has a block for each of
+  // 16 domains, and a build with fewer decodes the low bits of the index, so
+  // the upper blocks answer as the lower ones.
+  assign dom_index = domain_t'(addr[8:5]);
   assign dom_reg = addr[4:2];
   assign hit_dom = (addr[11:9] == REG_DOM_BASE[11:9]) && (int'(dom_reg) < NUM_DOM_REGS);
   assign dom_sel = hit_dom ? dom_reg : '0;
@@ -101,7 +103,7 @@ module hz_csr
     cnt_high = addr[2];
     hit_cnt  = 1'b0;
     if (addr[11:10] == REG_CNT_BASE[11:10]) begin
-      cnt_id.domain = addr[9:6];
+      cnt_id.domain = domain_t'(addr[9:6]);
       cnt_id.kind   = addr[5:3];
       hit_cnt       = (int'(addr[5:3]) < NUM_DOM_CNT);
     end else if (addr[11:6] == REG_GCNT_BASE[11:6]) begin
@@ -229,28 +231,60 @@ module hz_csr
   // Per-domain shadow and live registers
   // ===========================================================================
   // The rotation phase resets to the domain index modulo the reset length
-  function automatic dom_cfg_t dom_reset(int domain);
-    dom_cfg_t value;
-    value           = DOM_CFG_RESET;
+  function automatic dom_shadow_t dom_reset(int domain);
+    dom_shadow_t value;
+    value.enable    = DOM_CFG_RESET.enable;
+    value.weight    = DOM_CFG_RESET.weight;
+    value.rd_cap    = RD_CAP_FIELD_W'(16);
+    value.wr_cap    = WQ_FIELD_W'(8);
+    value.budget    = DOM_CFG_RESET.budget;
+    value.starve    = DOM_CFG_RESET.starve;
+    value.prd_quota = DOM_CFG_RESET.prd_quota;
     value.prd_phase = PRD_PHASE_W'(unsigned'(domain % PRD_ROT_RESET));
     return value;
   endfunction
 
-  dom_cfg_t                  dom_shadow_r[NUM_DOMAINS];
-  dom_cfg_t                  dom_live_r  [NUM_DOMAINS];
-  logic     [APB_DATA_W-1:0] dom_word    [NUM_DOMAINS] [NUM_DOM_REGS];
+  function automatic dom_cfg_t dom_live(dom_shadow_t shadow);
+    dom_cfg_t value;
+    value.enable    = shadow.enable;
+    value.weight    = shadow.weight;
+    value.rd_cap    = rq_limit(shadow.rd_cap);
+    value.wr_cap    = wq_limit(shadow.wr_cap);
+    value.budget    = shadow.budget;
+    value.starve    = shadow.starve;
+    value.prd_quota = shadow.prd_quota;
+    value.prd_phase = shadow.prd_phase;
+    return value;
+  endfunction
+
+  dom_shadow_t                  dom_shadow_r[NUM_DOMAINS];
+  dom_cfg_t                     dom_live_r  [NUM_DOMAINS];
+  logic        [APB_DATA_W-1:0] dom_word    [NUM_DOMAINS] [NUM_DOM_REGS];
 
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
-    dom_cfg_t                   shadow_nxt;
-    dom_cfg_t                   live_nxt;
-    logic     [DOM_FIELD_W-1:0] merged;
-    logic                       write_hit;
+    dom_shadow_t                   shadow_nxt;
+    dom_cfg_t                      live_nxt;
+    logic        [DOM_FIELD_W-1:0] merged;
+    logic                          write_hit;
+    logic        [ APB_DATA_W-1:0] words     [NUM_DOM_REGS];
 
-    assign dom_word[d][0] = {16'b0, dom_shadow_r[d].weight, 7'b0, dom_shadow_r[d].enable};
-    assign dom_word[d][1] = {18'b0, dom_shadow_r[d].wr_cap, 1'b0, dom_shadow_r[d].rd_cap};
-    assign dom_word[d][2] = {24'b0, dom_shadow_r[d].budget};
-    assign dom_word[d][3] = {16'b0, dom_shadow_r[d].starve};
-    assign dom_word[d][4] = {13'b0, dom_shadow_r[d].prd_phase, 8'b0, dom_shadow_r[d].prd_quota};
+    // Fields are placed by bit position, never by concatenation, because
+    // their widths are those of the build
+    always_comb begin
+      for (int r = 0; r < NUM_DOM_REGS; r++) begin
+        words[r] = '0;
+      end
+      words[0][0]                 = dom_shadow_r[d].enable;
+      words[0][8+:WEIGHT_W]       = dom_shadow_r[d].weight;
+      words[1][0+:RD_CAP_FIELD_W] = dom_shadow_r[d].rd_cap;
+      words[1][8+:WQ_FIELD_W]     = dom_shadow_r[d].wr_cap;
+      words[2][0+:BUDGET_W]       = dom_shadow_r[d].budget;
+      words[3][0+:CYC_W]          = dom_shadow_r[d].starve;
+      words[4][0+:QUOTA_W]        = dom_shadow_r[d].prd_quota;
+      words[4][16+:PRD_PHASE_W]   = dom_shadow_r[d].prd_phase;
+    end
+
+    assign dom_word[d] = words;
 
     assign write_hit = wr_done && hit_dom && (int'(dom_index) == d);
     assign merged = DOM_FIELD_W'(merge_lanes(dom_word[d][dom_sel], i_apb_pwdata, i_apb_pstrb));
@@ -261,33 +295,33 @@ module hz_csr
         case (dom_sel)
           3'd0: begin
             shadow_nxt.enable = merged[0];
-            shadow_nxt.weight = merged[15:8];
+            shadow_nxt.weight = merged[8+:WEIGHT_W];
           end
           3'd1: begin
-            shadow_nxt.rd_cap = merged[6:0];
-            shadow_nxt.wr_cap = merged[13:8];
+            shadow_nxt.rd_cap = merged[0+:RD_CAP_FIELD_W];
+            shadow_nxt.wr_cap = merged[8+:WQ_FIELD_W];
           end
           3'd2: begin
-            shadow_nxt.budget = merged[7:0];
+            shadow_nxt.budget = merged[0+:BUDGET_W];
           end
           3'd3: begin
-            shadow_nxt.starve = merged[15:0];
+            shadow_nxt.starve = merged[0+:CYC_W];
           end
           default: begin
             // A quota of 0 is stored as 1
-            shadow_nxt.prd_quota = (merged[7:0] == '0) ? QUOTA_W'(1) : merged[7:0];
-            shadow_nxt.prd_phase = merged[18:16];
+            shadow_nxt.prd_quota = (merged[0+:QUOTA_W] == '0) ? QUOTA_W'(1) : merged[0+:QUOTA_W];
+            shadow_nxt.prd_phase = merged[16+:PRD_PHASE_W];
           end
         endcase
       end
     end
 
-    assign live_nxt = apply_now ? dom_shadow_r[d] : dom_live_r[d];
+    assign live_nxt = apply_now ? dom_live(dom_shadow_r[d]) : dom_live_r[d];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         dom_shadow_r[d] <= dom_reset(d);
-        dom_live_r[d]   <= dom_reset(d);
+        dom_live_r[d]   <= dom_live(dom_reset(d));
       end else begin
         dom_shadow_r[d] <= shadow_nxt;
         dom_live_r[d]   <= live_nxt;

@@ -55,6 +55,41 @@ package hz_csr_pkg;
   } global_hit_t;
 
   // ===========================================================================
+  // Register fields of build-dependent live width
+  // ===========================================================================
+  // Queue caps, watermarks and the write margin are stored at the width of
+  // the register map. The live value saturates at the largest value that the
+  // build's field holds.
+  localparam int RD_CAP_FIELD_W = 7;
+  localparam int WQ_FIELD_W = 6;
+
+  typedef logic [RD_CAP_FIELD_W-1:0] rd_cap_field_t;
+  typedef logic [WQ_FIELD_W-1:0] wq_field_t;
+
+  // Domain shadow registers at register map widths
+  typedef struct packed {
+    logic                   enable;
+    logic [WEIGHT_W-1:0]    weight;
+    rd_cap_field_t          rd_cap;
+    wq_field_t              wr_cap;
+    logic [BUDGET_W-1:0]    budget;
+    logic [CYC_W-1:0]       starve;
+    logic [QUOTA_W-1:0]     prd_quota;
+    logic [PRD_PHASE_W-1:0] prd_phase;
+  } dom_shadow_t;
+
+  localparam logic [RD_CAP_FIELD_W:0] RD_CAP_LIVE_MAX = (RD_CAP_FIELD_W + 1)'((1 << RQ_CNT_W) - 1);
+  localparam logic [WQ_FIELD_W:0] WQ_LIVE_MAX = (WQ_FIELD_W + 1)'((1 << WQ_CNT_W) - 1);
+
+  function automatic logic [RQ_CNT_W-1:0] rq_limit(rd_cap_field_t value);
+    return ({1'b0, value} > RD_CAP_LIVE_MAX) ? '1 : RQ_CNT_W'(value);
+  endfunction
+
+  function automatic logic [WQ_CNT_W-1:0] wq_limit(wq_field_t value);
+    return ({1'b0, value} > WQ_LIVE_MAX) ? '1 : WQ_CNT_W'(value);
+  endfunction
+
+  // ===========================================================================
   // Byte lane merge
   // ===========================================================================
   function automatic logic [APB_DATA_W-1:0] merge_lanes(

@@ -547,6 +547,7 @@ module hz_ddr5_mc
   localparam int AW_TRACK = 2 ** AW_TRACK_W;
   localparam int BEAT_CNT_W = 32;
   localparam logic [AXI_ADDR_W:0] MEM_BYTES = (AXI_ADDR_W + 1)'(1'b1) << MEM_ADDR_W;
+  localparam int MAP_DOMAINS = 2 ** AXI_USER_W;
 
   // Response of a burst as the error table gives it
   function automatic logic [1:0] burst_response(logic [AXI_ADDR_W-1:0] addr,
@@ -573,7 +574,9 @@ module hz_ddr5_mc
     return RESP_OKAY;
   endfunction
 
-  // Register map of the interface specification
+  // Register map of the interface specification. It has blocks for 16
+  // domains in every build, and a build with fewer answers the upper blocks
+  // as the lower ones.
   function automatic logic apb_listed(logic [APB_ADDR_W-1:2] addr);
     int word;
     word = int'({addr, 2'b00});
@@ -583,10 +586,10 @@ module hz_ddr5_mc
                  (word < int'(REG_TIMING_BASE) + 4 * NUM_TIMING_REGS)) begin
       return 1'b1;
     end else if ((word >= int'(REG_DOM_BASE)) &&
-                 (word < int'(REG_DOM_BASE) + int'(REG_DOM_STRIDE) * NUM_DOMAINS)) begin
+                 (word < int'(REG_DOM_BASE) + int'(REG_DOM_STRIDE) * MAP_DOMAINS)) begin
       return (word % int'(REG_DOM_STRIDE)) <= 32'sh10;
     end else if ((word >= int'(REG_CNT_BASE)) &&
-                 (word < int'(REG_CNT_BASE) + int'(REG_CNT_STRIDE) * NUM_DOMAINS)) begin
+                 (word < int'(REG_CNT_BASE) + int'(REG_CNT_STRIDE) * MAP_DOMAINS)) begin
       return (word % int'(REG_CNT_STRIDE)) < 32'sh28;
     end
     return (word >= int'(REG_GCNT_BASE)) && (word < int'(REG_GCNT_BASE) + 32'sh18);

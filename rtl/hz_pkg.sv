@@ -283,8 +283,8 @@ package hz_pkg;
   localparam dom_cfg_t DOM_CFG_RESET = '{
     enable: 1'b1,
     weight: 8'd1,
-    rd_cap: 7'd16,
-    wr_cap: 6'd8,
+    rd_cap: RQ_CNT_W'(16),
+    wr_cap: WQ_CNT_W'(8),
     budget: 8'd0,
     starve: 16'd1024,
     prd_quota: 8'd1,

@@ -14,6 +14,10 @@ module tb_hz_csr;
   localparam int NUM_DOM_REGS = 5;
   localparam int NUM_FLAGS = 4;
 
+  // The map holds register and counter blocks for 16 domains. A build with
+  // fewer domains answers the upper blocks as the lower ones.
+  localparam int MAP_DOMAINS = 16;
+
   // ===========================================================================
   // Register map as software sees it
   // ===========================================================================
@@ -230,10 +234,30 @@ module tb_hz_csr;
     snap_value = '0;
   endfunction
 
+  // Word of the block that a domain block of the map answers as
+  function automatic int canonical(int addr);
+    int word;
+    word = addr & 32'hFFC;
+    if ((word >= int'(A_DOM)) && (word < int'(A_CNT))) begin
+      return int'(A_DOM) + 32 * (((word - int'(A_DOM)) / 32) % NUM_DOMAINS) + word % 32;
+    end
+    if ((word >= int'(A_CNT)) && (word < int'(A_GCNT))) begin
+      return int'(A_CNT) + 64 * (((word - int'(A_CNT)) / 64) % NUM_DOMAINS) + word % 64;
+    end
+    return word;
+  endfunction
+
+  // Live value of a field whose register is wider than the build's field
+  function automatic int saturate(logic [31:0] value, int width);
+    int top;
+    top = (1 << width) - 1;
+    return (value > 32'(top)) ? top : int'(value);
+  endfunction
+
   // Counter identity: domain * 8 + kind, or 1000 + kind for global counters
   function automatic kind_e decode(int addr, output int counter);
     int word;
-    word    = addr & 32'hFFC;
+    word    = canonical(addr);
     counter = -1;
     if (reg_mask.exists(word)) begin
       return K_PLAIN;
@@ -285,7 +309,7 @@ module tb_hz_csr;
     kind_e kind;
     kind = decode(addr, counter);
     case (kind)
-      K_PLAIN: return reg_val[addr&32'hFFC];
+      K_PLAIN: return reg_val[canonical(addr)];
       K_APPLY: return {31'b0, apply_pending};
       K_STATUS:
       return {20'b0, apply_pending, mode_live[0], write_mode, episode_active, 4'b0, flags};
@@ -308,7 +332,7 @@ module tb_hz_csr;
     if (kind == K_NONE) begin
       return 1'b1;
     end
-    return is_write && (kind == K_PLAIN) && reg_cfg[addr&32'hFFC] && reg_val[int'(A_CTRL)][0];
+    return is_write && (kind == K_PLAIN) && reg_cfg[canonical(addr)] && reg_val[int'(A_CTRL)][0];
   endfunction
 
   function automatic logic [31:0] lanes(logic [3:0] strobe);
@@ -354,8 +378,10 @@ module tb_hz_csr;
   // Counter preload through a force, used to reach the carry quickly
   localparam int PRELOAD_ACT = 3 * 8 + 0;
   localparam int PRELOAD_ALERT = 6 * 8 + 1;
-  localparam int PRELOAD_STALL = 9 * 8 + 2;
-  localparam int PRELOAD_BYTES = 14 * 8 + 4;
+  localparam int STALL_DOMAIN = 9 % NUM_DOMAINS;
+  localparam int BYTES_DOMAIN = 14 % NUM_DOMAINS;
+  localparam int PRELOAD_STALL = STALL_DOMAIN * 8 + 2;
+  localparam int PRELOAD_BYTES = BYTES_DOMAIN * 8 + 4;
   localparam int PRELOAD_EPISODE = 1000 + 2;
 
   int              preload_state;
@@ -486,9 +512,9 @@ module tb_hz_csr;
     exp_ctrl.stop_bound     = 6'(field(int'(A_ABO), 0, 6));
     exp_ctrl.rfm_count      = rfm_cnt_e'(field(int'(A_ABO), 8, 2));
     exp_ctrl.abo_settle     = 8'(field(int'(A_ABO), 16, 8));
-    exp_ctrl.wq_high        = 6'(field(int'(A_SCHED), 0, 6));
-    exp_ctrl.wq_low         = 6'(field(int'(A_SCHED), 8, 6));
-    exp_ctrl.wr_full_margin = 6'(field(int'(A_SCHED), 16, 6));
+    exp_ctrl.wq_high        = WQ_CNT_W'(saturate(field(int'(A_SCHED), 0, 6), WQ_CNT_W));
+    exp_ctrl.wq_low         = WQ_CNT_W'(saturate(field(int'(A_SCHED), 8, 6), WQ_CNT_W));
+    exp_ctrl.wr_full_margin = WQ_CNT_W'(saturate(field(int'(A_SCHED), 16, 6), WQ_CNT_W));
     exp_ctrl.rd_idle        = 16'(field(int'(A_RDIDLE), 0, 16));
     exp_ctrl.prd_period     = 16'(field(int'(A_PRD_PERIOD), 0, 16));
     exp_ctrl.prd_quiet      = 8'(field(int'(A_PRD_CFG), 0, 8));
@@ -501,8 +527,8 @@ module tb_hz_csr;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       exp_dom.enable = dom_live[d][0][0];
       exp_dom.weight = dom_live[d][0][15:8];
-      exp_dom.rd_cap = dom_live[d][1][6:0];
-      exp_dom.wr_cap = dom_live[d][1][13:8];
+      exp_dom.rd_cap = RQ_CNT_W'(saturate(dom_live[d][1][6:0], RQ_CNT_W));
+      exp_dom.wr_cap = WQ_CNT_W'(saturate(dom_live[d][1][13:8], WQ_CNT_W));
       exp_dom.budget = dom_live[d][2][7:0];
       exp_dom.starve = dom_live[d][3][15:0];
       exp_dom.prd_quota = dom_live[d][4][7:0];
@@ -519,7 +545,7 @@ module tb_hz_csr;
     int           word;
     logic  [31:0] merged;
     kind = decode(addr, counter);
-    word = addr & 32'hFFC;
+    word = canonical(addr);
     case (kind)
       K_PLAIN: begin
         merged = ((reg_val[word] & ~lanes(strobe)) | (data & lanes(strobe))) & reg_mask[word];
@@ -727,12 +753,12 @@ module tb_hz_csr;
         force u_dut.u_counters.g_alert[6].u_alert.high_r = high;
       end
       PRELOAD_STALL: begin
-        force u_dut.u_counters.u_stall.low_r[9] = low;
-        force u_dut.u_counters.u_stall.high_r[9] = high;
+        force u_dut.u_counters.u_stall.low_r[STALL_DOMAIN] = low;
+        force u_dut.u_counters.u_stall.high_r[STALL_DOMAIN] = high;
       end
       PRELOAD_BYTES: begin
-        force u_dut.u_counters.u_bytes.low_r[14] = low;
-        force u_dut.u_counters.u_bytes.high_r[14] = high;
+        force u_dut.u_counters.u_bytes.low_r[BYTES_DOMAIN] = low;
+        force u_dut.u_counters.u_bytes.high_r[BYTES_DOMAIN] = high;
       end
       default: begin
         force u_dut.u_counters.g_global[2].u_count.low_r = low;
@@ -746,10 +772,10 @@ module tb_hz_csr;
     release u_dut.u_counters.u_act.high_r[3];
     release u_dut.u_counters.g_alert[6].u_alert.low_r;
     release u_dut.u_counters.g_alert[6].u_alert.high_r;
-    release u_dut.u_counters.u_stall.low_r[9];
-    release u_dut.u_counters.u_stall.high_r[9];
-    release u_dut.u_counters.u_bytes.low_r[14];
-    release u_dut.u_counters.u_bytes.high_r[14];
+    release u_dut.u_counters.u_stall.low_r[STALL_DOMAIN];
+    release u_dut.u_counters.u_stall.high_r[STALL_DOMAIN];
+    release u_dut.u_counters.u_bytes.low_r[BYTES_DOMAIN];
+    release u_dut.u_counters.u_bytes.high_r[BYTES_DOMAIN];
     release u_dut.u_counters.g_global[2].u_count.low_r;
     release u_dut.u_counters.g_global[2].u_count.high_r;
   endfunction
@@ -1468,7 +1494,7 @@ module tb_hz_csr;
     hdr_expect("HZ_PRD_ROT_ROT_LEN_MAX", 8);
 
     // Domain registers
-    hdr_expect("HZ_NUM_DOMAINS", NUM_DOMAINS);
+    hdr_expect("HZ_NUM_DOMAINS", MAP_DOMAINS);
     hdr_expect("HZ_REG_DOM_BASE", longint'(A_DOM));
     hdr_expect("HZ_DOM_STRIDE", 32);
     foreach (dom_names[r]) begin
@@ -1495,6 +1521,49 @@ module tb_hz_csr;
     hdr_expect("HZ_NUM_DOM_CNT", NUM_KINDS);
     hdr_expect("HZ_REG_GCNT_BASE", longint'(A_GCNT));
     hdr_expect("HZ_NUM_GLOBAL_CNT", NUM_GLOBAL);
+  endtask
+
+  // SCHED and DOM_CAPS fields at the bit positions of the register table,
+  // whole and by byte lane, in every domain block of the map. The model
+  // checks the live values in every cycle.
+  task automatic test_field_places();
+    int caps;
+    int alias_caps;
+
+    expect_read(int'(A_SCHED), 32'h0004_0818);
+    apb_write(int'(A_SCHED), 32'h0002_0406);
+    expect_read(int'(A_SCHED), 32'h0002_0406);
+    apb_write(int'(A_SCHED), 32'hFFFF_FF18, 4'h1);
+    expect_read(int'(A_SCHED), 32'h0002_0418);
+    apb_write(int'(A_SCHED), 32'hFFFF_FFFF, 4'h2);
+    expect_read(int'(A_SCHED), 32'h0002_3F18);
+    apb_write(int'(A_SCHED), 32'hC035_0000, 4'hC);
+    expect_read(int'(A_SCHED), 32'h0035_3F18);
+    apb_write(int'(A_SCHED), 32'h0004_0818);
+
+    for (int d = 0; d < MAP_DOMAINS; d++) begin
+      expect_read(int'(A_DOM) + 32 * d + 4, 32'h0000_0810);
+    end
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      caps = int'(A_DOM) + 32 * d + 4;
+      alias_caps = caps + 32 * NUM_DOMAINS;
+      apb_write(caps, 32'h0000_0810);
+      expect_read(caps, 32'h0000_0810);
+      apb_write(caps, 32'hFFFF_FFFF);
+      expect_read(caps, 32'h0000_3F7F);
+      apb_write(caps, 32'h0000_2A05, 4'h2);
+      expect_read(caps, 32'h0000_2A7F);
+      apb_write(caps, 32'h0000_1740, 4'h1);
+      expect_read(caps, 32'h0000_2A40);
+      if (d + NUM_DOMAINS < MAP_DOMAINS) begin
+        expect_read(alias_caps, 32'h0000_2A40);
+        apb_write(alias_caps, 32'h0000_0C21);
+        expect_read(caps, 32'h0000_0C21);
+      end
+    end
+    apb_write(int'(A_APPLY), 32'h1);
+    wait_cycles(3);
+    read_all();
   endtask
 
   task automatic test_random();
@@ -1553,6 +1622,7 @@ module tb_hz_csr;
       "random":       test_random();
       "prd_regs":     test_prd_regs();
       "header":       test_header();
+      "field_places": test_field_places();
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(4);
