@@ -113,7 +113,7 @@ package hz_refresh_pkg;
   typedef logic [$clog2(COUNT_WORDS)-1:0] count_addr_t;
 
   function automatic count_addr_t count_addr(domain_t domain, bank_idx_t bank);
-    return {domain[DOMAIN_W-1], bank};
+    return count_addr_t'(int'(domain) / COUNT_LANES * NUM_BANKS + int'(bank));
   endfunction
 
 endpackage

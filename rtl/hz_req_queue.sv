@@ -586,6 +586,10 @@ module hz_req_queue
   assign o_rq_entry = rq_entry;
   assign o_wq_entry = wq_entry;
 
+  // The small build leaves the block address bits above its row undecoded
+  logic unused_enq_addr;
+  assign unused_enq_addr = ^{i_rd_enq_addr, i_wr_enq_addr};
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
