@@ -102,15 +102,40 @@ Parameter               Full size  Small build
 Eight domains is the smallest count at which the activation count RAM keeps its word of eight
 counts, and 16 read and 8 write entries are the smallest depths that still hold the reset read
 and write caps of a domain (16 and 8). Smaller values elaborate with width warnings and a wrong
-reset configuration, so they are not used. With eight domains the register decode of ``hz_csr``
-keeps the low three bits of the domain field of an address, so the domain registers and counters
-of domains 8 to 15 answer as those of domains 0 to 7 instead of with PSLVERR. The small build
-serves only the layout and the netlist checks, which do not depend on it.
+reset configuration, so they are not used.
 
-The small build of revision 89122d9, which holds the final RTL, was synthesized with the commands
-of the first step of ``make pnr`` and timed with ``syn/timing.tcl``. It has 153,022 cells, of which
-17,135 are flip-flops and 29 are register-file macros, and every unit meets the clock before
-placement at the slow corner. The synthesis took 13 minutes. The following table gives the registers and the worst
+The address map keeps the order of its fields with the narrower bank group and bank fields, as
+the following table shows. Address bits [33:31] are not decoded, so addresses that differ only
+there reach the same 64-byte block. The domain is ``AxUSER[2:0]``, so domains 8 to 15 act as
+domains 0 to 7.
+
+===========  ========================================
+Bits         Field
+===========  ========================================
+[5:0]        Byte within the 64-byte block
+[6]          Bank group
+[12:7]       Column burst index (column bits [9:4])
+[13]         Bank
+[14]         Rank
+[30:15]      Row
+===========  ========================================
+
+The register map is that of the full-size build, with every field at its bit position and width,
+and each register reads back as written. The register decode of ``hz_csr`` keeps the low three
+bits of the domain field of an address, so the domain registers and counters of domains 8 to 15
+answer as those of domains 0 to 7 instead of with PSLVERR. The live value of a queue cap,
+watermark or margin saturates at the largest value that the small build's field holds: 31 for
+``RD_CAP`` and 15 for ``WR_CAP``, ``WQ_HIGH``, ``WQ_LOW`` and ``WR_FULL_MARGIN``. Because the queues
+hold 16 and 8 entries, the saturated caps and watermarks act as their register values. A
+``WR_CAP`` or ``WR_FULL_MARGIN`` above 15 can change the count at which ``o_wr_domain_full`` and
+the write-cap trigger of the scheduler are set. The unit runs ``hz_axi_front_small`` and
+``hz_csr_small`` of ``make test`` check the front end and the register file on the small build.
+
+The small build of revision 89122d9 was synthesized with the commands of the first step of
+``make pnr`` and timed with ``syn/timing.tcl``. Its ``hz_csr`` and ``hz_axi_front`` precede the
+register fields and the rank bit described above. It has 153,022 cells, of which 17,135 are
+flip-flops and 29 are register-file macros, and every unit meets the clock before placement at the
+slow corner. The synthesis took 13 minutes. The following table gives the registers and the worst
 register slack of each unit.
 
 ==================  =========  ==========
