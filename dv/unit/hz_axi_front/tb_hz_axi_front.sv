@@ -1551,13 +1551,16 @@ module tb_hz_axi_front;
     wait_idle("period trial");
 
     expected = aw_shown_last;
-    forever begin
+    ok       = 1'b0;
+    while (!ok && (expected < aw_shown_last + 4 * longint'(period))) begin
       ok = 1'b1;
       for (int k = 0; k < NUM_RANKS; k++) begin
         if (rank_touched(r, k) && !room_ok(k, expected, beats)) ok = 1'b0;
       end
-      if (ok) break;
-      expected++;
+      if (!ok) expected++;
+    end
+    if (!ok) begin
+      fail($sformatf("trial of %0d beats at %h has no cycle with room", beats, addr));
     end
     if (aw_shown_last != target) begin
       fail($sformatf("AW presented in cycle %0d, planned %0d", aw_shown_last, target));
