@@ -67,6 +67,8 @@ all: lint elab test
 lint:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $(TOP) rtl/hz_lint.vlt
 	slang -f $(RTL_F) --top $(TOP) -Weverything -Werror $(SLANG_WAIVERS)
+	$(VERILATOR) --lint-only -Wall -DHZ_REDUCED -f $(RTL_F) --top-module $(TOP) rtl/hz_lint.vlt
+	slang -DHZ_REDUCED -f $(RTL_F) --top $(TOP) -Weverything -Werror $(SLANG_WAIVERS)
 
 elab:
 	mkdir -p $(BUILD)/elab

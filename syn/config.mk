@@ -72,8 +72,11 @@ endif
 # put it on all 2,612 ports, and the two on the worst path from an input
 # port to an output port then took 204 ps at WC. Global routing ends with a
 # few overflows beside the read data buffer macros, where the hold buffers
-# crowd the write data nets, and they are left to the detailed router.
-ifeq ($(HZ_UNIT),hz_axi_front)
+# crowd the write data nets, and they are left to the detailed router. The
+# whole small build, which is placed and timed but not routed, has the same
+# macros and takes the same settings, because with BUFx2 alone its 12,166 hold
+# buffers left the detailed placement beside the macros with no legal site.
+ifneq ($(filter $(HZ_UNIT),hz_axi_front hz_ddr5_mc),)
 export BUFFER_PORTS_ARGS       = -buffer_cell BUFx2_ASAP7_75t_R
 export GLOBAL_ROUTE_ARGS       = -congestion_iterations 30 \
                                  -congestion_report_iter_step 5 -verbose \

@@ -84,7 +84,7 @@ scripts.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the whole design |
+| `make lint` | Verilator `-Wall` and slang on the whole design, full size and small build |
 | `make elab` | Yosys elaboration: no latch, logic loop, undriven or multiply driven net |
 | `make test` | unit tests and top-level tests on fixed seeds, with the closing count |
 | `make coverage` | line and branch coverage of `rtl/` from the last `make test`, at least 90 percent each, and the cover points of `dv/cov/` |
