@@ -107,6 +107,24 @@ keeps the low three bits of the domain field of an address, so the domain regist
 of domains 8 to 15 answer as those of domains 0 to 7 instead of with PSLVERR. The small build
 serves only the layout and the netlist checks, which do not depend on it.
 
+The small build packs the address fields at their widths, as the following table gives. Address
+bits 33 to 31 are ignored, so addresses that differ only in them reach the same block. DECERR is
+decided as in the full-size build, and the front end still takes the ranks of a long write burst
+from bit 17 (Hazelton-DMC interface specification, sections 3.3 and 3.4).
+
+===========  ========================================
+Bits         Field
+===========  ========================================
+[5:0]        Byte within the 64-byte block
+[6]          Bank group
+[12:7]       Column burst index
+[13]         Bank
+[14]         Rank
+[30:15]      Row
+[33:31]      Ignored
+[39:34]      Must be zero (DECERR otherwise)
+===========  ========================================
+
 The small build of revision 89122d9, which holds the final RTL, was synthesized with the commands
 of the first step of ``make pnr`` and timed with ``syn/timing.tcl``. It has 153,022 cells, of which
 17,135 are flip-flops and 29 are register-file macros, and every unit meets the clock before
