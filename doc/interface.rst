@@ -258,10 +258,11 @@ long burst. It is accepted only when all of the following hold:
 Whether a burst is long is decided in the cycle of its AW handshake, under the write cap that is
 live in that cycle. An AW that waits across an apply which lowers the cap can therefore be taken as
 a long burst. The ranks that a burst covers are those of its start address and of the start
-address plus AxLEN x 2^AxSIZE bytes, for every burst type. The time left in a period is counted
-from the cycle after the period starts (6.7), when the new phase and the cleared quotas are in
-force. In that first cycle a long burst may start whatever its length, so that a burst longer than
-the period still starts. Quota, phase and the time left only delay long bursts and never set
+address plus AxLEN x 2^AxSIZE bytes, for every burst type. The time left in cycle c is the number
+of cycles from c to the rank's next period start, both counted, so it is ``PRD_PERIOD`` in the
+cycle after a period starts (6.7), when the new phase and the cleared quotas are in force. In that
+first cycle a long burst may start whatever its length, so that a burst longer than the period
+still starts. Quota, phase and the time left only delay long bursts and never set
 ``o_wr_domain_full``.
 
 An accepted long burst streams through the write queue, WREADY following the free entries, and its
@@ -488,7 +489,9 @@ without error and has no effect.
 
 PREADY is high in every access phase except one that falls in the first cycle after reset, whose
 setup phase was not seen. That access gets one wait state. Read data and PSLVERR are decided from
-the register state in the setup phase.
+the register state in the setup phase. A write is in force from the cycle after its access phase.
+Values that the units derive from CFG registers, such as the bank timing loads and the
+forced-refresh window, follow up to four cycles later.
 
 6.2 Control and status
 ----------------------
@@ -521,9 +524,10 @@ Offset   Name          Type    Reset       Fields
 0x03C    ID            RO      0x485A0100  Block identifier and version
 =======  ============  ======  ==========  ===============================================
 
-``ENABLE`` starts scheduling. AXI requests are accepted while it is 0 but nothing is issued to
-DRAM. ``REF_EN`` starts refresh. A ``POSTPONE`` or ``PULLIN`` value above 4 reads back as written
-and acts as 4.
+``ENABLE`` starts scheduling. AXI requests are accepted while it is 0, but no request is issued
+to DRAM. ``REF_EN`` starts refresh. Clearing it starts no new refresh and does not stop a refresh
+job that has already started. A ``POSTPONE`` or ``PULLIN`` value above 4 reads back as written and
+acts as 4.
 
 6.3 Timing
 ----------

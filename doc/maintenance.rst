@@ -315,6 +315,9 @@ End check e                                    See below
                                                in cycle e - 2
 =============================================  ===================================
 
+An episode takes ``stop_bound`` as it is in cycle s - 1, and each sequencer
+takes ``rfm_count`` as it is in the cycle of the arm request.
+
 The end check e is the first cycle after the drain request such that every
 RFMab that the episode requested is on slot 1 by cycle e - S - N - 1 and no
 other RFMab is on slot 1 in cycles e - S - N through e + 2. It is normally the
