@@ -169,17 +169,21 @@ ARREADY or AWREADY held by that domain. The promise allows for a regulator that 
 ahead: a request presented in cycle ``c`` is taken in cycle ``c`` when its domain's bit was clear in
 cycle ``c - 2``, so a request presented in the cycle after its bit was set is still taken.
 
-Three AW cases are outside the promise, because the status cannot show them:
+Four AW cases are outside the promise, because the status cannot show them:
 
 * an AW whose beats, added to those of the domain's AWs accepted in cycles ``c - 2`` and
   ``c - 1``, exceed ``WR_FULL_MARGIN``,
 * an AW that finds fewer free write queue entries than its beats, because the entries are shared
   by all domains and other domains hold them (3.4),
-* a good AW presented while a long burst streams, long by the write cap live at its AW handshake
-  (3.4).
+* a good AW presented while a long burst streams or in the two cycles after its last W beat, long
+  by the write cap live at its AW handshake (3.4),
+* an AW presented in cycles ``b + 1`` to ``b + 3``, where ``b`` is the cycle of a copy to the live
+  set (6.6) that lowers its domain's ``WR_CAP``, or the access phase of a write that raises
+  ``WR_FULL_MARGIN``.
 
 A regulator that keeps the write caps of the enabled domains within the 32 write queue entries and
-sends bursts of at most ``WR_FULL_MARGIN`` beats meets only the third case.
+sends bursts of at most ``WR_FULL_MARGIN`` beats meets only the last two cases, and the last one
+only when it changes these registers.
 
 3 AXI4 behaviour
 ================
