@@ -518,16 +518,25 @@ Each slot carries ``rfm_count`` RFMs. The first is on the bus at the slot cycle
 and each further one in the first cycle tRFM allows (123 cycles apart at 980
 nCK). When two scheduled commands of one rank collide, the later one issues in
 the first cycle after the earlier one's tRFM or tRFC1, which depends on the grid
-alone. When both ranks have a scheduled command in the same cycle, rank 0 goes
-first and rank 1 follows one cycle later. Postponement and pull-in are off, and
-catch-up refreshes are not issued in periodic mode. A demand refresh job whose
-REF is not decided when periodic mode goes live is dropped and releases its
-blocks, so it cannot meet the other rank's scheduled REFab inside its tRFC1.
-The grid issues one REFab per rank in every interval, so at every boundary the
+alone. A REFab slot and an RFMab slot of one rank in the same cycle issue the
+REFab first. When both ranks have a scheduled command in the same cycle, rank 0
+goes first and rank 1 follows one cycle later. Postponement and pull-in are
+off, and catch-up refreshes are not issued in periodic mode. A demand refresh
+job whose REF is not decided when periodic mode goes live is dropped and
+releases its blocks, so it cannot meet the other rank's scheduled REFab inside
+its tRFC1. The grid issues one REFab per rank in every interval, so at every boundary the
 refresh debt of section 2 is back at the value it had when periodic mode took
 effect, and demand mode continues from it. The debt is restarted at P only when
 REF_EN is set, because a restart at each switch to demand mode would issue P
 refreshes ahead of the DRAM's schedule every time.
+
+Each rank's period must hold the RFMs of its slot and one REFab of the rank,
+and the quiet window covers the cycles lost to the other rank's scheduled
+commands. P must therefore be at least rfm_count x ceil(tRFM / 8) +
+ceil(tRFC1 / 8) + ``prd_quiet`` cycles (628 at the default timing set with four
+RFMs), and tREFI must be at least P. With a shorter period the scheduled
+commands can fall later from period to period until three of them collide, and
+the RFMs still owed from one slot can then be dropped.
 
 6.1.1 Quiet window
 ^^^^^^^^^^^^^^^^^^
@@ -801,7 +810,7 @@ Field                   Register            Use
 ``ref_same_bank``       REF[0]              REFsb instead of REFab
 ``ref_postpone``        REF[6:4]            Postponement limit P
 ``ref_pullin``          REF[10:8]           Pull-in limit U
-``prd_period``          PRD_PERIOD[15:0]    RFM period P in cycles, at least 4
+``prd_period``          PRD_PERIOD[15:0]    RFM period P in cycles, section 6.1
 ``prd_quiet``           PRD_CFG[7:0]        Quiet window, at least 31
 ``prd_act_cap``         PRD_CFG[15:8]       Activation cap K per bank
 ``prd_rot_len``         PRD_ROT[3:0]        Rotation length in periods, 1 to 8
