@@ -184,8 +184,16 @@ boundary after next is less than W cycles away, that is from cycle
 2 x tREFI - W of the interval on. The debt stays at or below P + 1 whenever
 W is at most 2 x tREFI and P is at least 1, whatever the gaps between episodes.
 With W above 2 x tREFI, or with P = 0 and W above tREFI, the design gives no
-guarantee, and the limit is kept only while the episodes leave the gaps that a
-claim needs.
+guarantee, even with no ALERT. A rank may start its next refresh while its
+last REF is still inside tRFC1, which keeps the other rank out, so after REF_EN
+is set one rank can serve every unit it owes while the other passes P + 1.
+
+On average every interval must hold one unit of each rank, because the ranks
+never refresh together. A tREFI of 2 x ceil(tRFC1 / 8) cycles or less in
+all-bank mode (208 at the default timing set) therefore lets the debt grow
+without bound, even with no ALERT, until ``a_debt_range`` of
+``hz_refresh_policy`` fails. Each change of rank adds at least 11 cycles to
+that figure.
 
 The following table gives W at the default timing set with a stop bound of 16.
 
@@ -277,15 +285,18 @@ follow-on included.
 
 An ALERT that is low when reset ends starts an episode at once. Its RFMs issue
 after the post-reset quiet time and the post-reset PREA, which are covered by
-section 5.
+section 5. Demand episodes run, and meet the bound of this section, while
+ENABLE is 0. The RFM grid is stopped while ENABLE is 0, so a periodic hold gets its first
+scheduled RFM only after ENABLE is set.
 
 ``hz_prac`` carries a monitor for this bound: a counter starts at 3 in the
 detection cycle of every episode that finds no episode active in demand mode,
 counts every cycle, and stops at the first RFMab on the issued bus. An immediate
 assertion and a concurrent assertion check that it never exceeds 63. Episodes
 that start within the post-reset quiet time, and stop bounds above 34, are
-exempt. The monitor also starts, at 1, in the cycle after a periodic hold
-becomes a demand episode (section 6.4).
+exempt. The monitor also starts, at 1, in cycle x + 1 of section 6.4, in which
+a periodic hold becomes a demand episode, so it bounds the first RFMab by
+x + 63.
 ``hz_refresh`` also instantiates ``hz_refresh_alert_check`` once per rank,
 which applies the rules above to that rank's first RFMab and asserts
 ``a_rank_alert_bound`` in the cycle the bound runs out. The checker is compiled
