@@ -350,13 +350,18 @@ The other rows hold equal queue depths and random rows, so almost every read nee
      - ratio 2.7 to 3.3
    * - 3, 1
      - 24, 24
-     - weight over weight sum, within 5 percent of that value
+     - weight over weight sum, times 0.95 to 1.05
    * - 2, 1
      - 24, 24
-     - weight over weight sum, within 5 percent of that value
+     - weight over weight sum, times 0.95 to 1.05
    * - 1, 1, 2
      - 16, 16, 16
-     - weight over weight sum, within 5 percent of that value
+     - weight over weight sum, times 0.95 to 1.05
+
+The relative tolerance of the table holds in the unit testbench only. At the ports, with the
+weights of the table and random rows, the share of each backlogged read domain is within 0.05 of
+its weight over the weight sum, an absolute tolerance, so the weight-1 domain of weights 3 and 1
+may get up to 0.30.
 
 Note that domains which share open rows are not held to their weights. A domain without column
 credit takes the column slots that the others cannot use, and its reads also hit rows that the
