@@ -541,13 +541,14 @@ effect, and demand mode continues from it. The debt is restarted at P only when
 REF_EN is set, because a restart at each switch to demand mode would issue P
 refreshes ahead of the DRAM's schedule every time.
 
-Each rank's period must hold the RFMs of its slot and one REFab of the rank,
-and the quiet window covers the cycles lost to the other rank's scheduled
-commands. P must therefore be at least rfm_count x ceil(tRFM / 8) +
-ceil(tRFC1 / 8) + ``prd_quiet`` cycles (628 at the default timing set with four
-RFMs), and tREFI must be at least P. With a shorter period the scheduled
-commands can fall later from period to period until three of them collide, and
-the RFMs still owed from one slot can then be dropped.
+A scheduled command waits for at most one slot of the other kind when P and
+tREFI are each long enough for the RFMs of one slot, one REFab and the quiet
+window, which also covers the cycles lost to the other rank's scheduled
+commands. P and tREFI must therefore each be at least rfm_count x
+ceil(tRFM / 8) + ceil(tRFC1 / 8) + ``prd_quiet`` cycles (628 at the default
+timing set with four RFMs). With a shorter period the scheduled commands can
+fall later from period to period until three of them collide, and the RFMs
+still owed from one slot can then be dropped.
 
 6.1.1 Quiet window
 ^^^^^^^^^^^^^^^^^^
