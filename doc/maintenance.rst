@@ -286,8 +286,8 @@ follow-on included.
 An ALERT that is low when reset ends starts an episode at once. Its RFMs issue
 after the post-reset quiet time and the post-reset PREA, which are covered by
 section 5. Demand episodes run, and meet the bound of this section, while
-ENABLE is 0. The RFM grid is stopped while ENABLE is 0, so a periodic hold gets its first
-scheduled RFM only after ENABLE is set.
+ENABLE is 0. The RFM grid is stopped while ENABLE is 0, so a periodic hold gets
+its first scheduled RFM only after ENABLE is set.
 
 ``hz_prac`` carries a monitor for this bound: a counter starts at 3 in the
 detection cycle of every episode that finds no episode active in demand mode,
@@ -535,11 +535,11 @@ goes first and rank 1 follows one cycle later. Postponement and pull-in are
 off, and catch-up refreshes are not issued in periodic mode. A demand refresh
 job whose REF is not decided when periodic mode goes live is dropped and
 releases its blocks, so it cannot meet the other rank's scheduled REFab inside
-its tRFC1. The grid issues one REFab per rank in every interval, so at every boundary the
-refresh debt of section 2 is back at the value it had when periodic mode took
-effect, and demand mode continues from it. The debt is restarted at P only when
-REF_EN is set, because a restart at each switch to demand mode would issue P
-refreshes ahead of the DRAM's schedule every time.
+its tRFC1. The grid issues one REFab per rank in every interval, so at every
+boundary the refresh debt of section 2 is back at the value it had when
+periodic mode took effect, and demand mode continues from it. The debt is
+restarted at P only when REF_EN is set, because a restart at each switch to
+demand mode would issue P refreshes ahead of the DRAM's schedule every time.
 
 A scheduled command waits for at most one slot of the other kind when P and
 tREFI are each long enough for the RFMs of one slot, one REFab and the quiet
