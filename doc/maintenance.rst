@@ -192,8 +192,8 @@ On average every interval must hold one unit of each rank, because the ranks
 never refresh together. A tREFI of 2 x ceil(tRFC1 / 8) cycles or less in
 all-bank mode (208 at the default timing set) therefore lets the debt grow
 without bound, even with no ALERT, until ``a_debt_range`` of
-``hz_refresh_policy`` fails. Each change of rank adds at least 11 cycles to
-that figure.
+``hz_refresh_policy`` fails. Each change of rank adds at least 5 cycles to
+that figure, and 11 when the rank that takes over has a bank open.
 
 The following table gives W at the default timing set with a stop bound of 16.
 
