@@ -169,17 +169,21 @@ ARREADY or AWREADY held by that domain. The promise allows for a regulator that 
 ahead: a request presented in cycle ``c`` is taken in cycle ``c`` when its domain's bit was clear in
 cycle ``c - 2``, so a request presented in the cycle after its bit was set is still taken.
 
-Three AW cases are outside the promise, because the status cannot show them:
+Four AW cases are outside the promise, because the status cannot show them:
 
 * an AW whose beats, added to those of the domain's AWs accepted in cycles ``c - 2`` and
   ``c - 1``, exceed ``WR_FULL_MARGIN``,
 * an AW that finds fewer free write queue entries than its beats, because the entries are shared
   by all domains and other domains hold them (3.4),
-* a good AW presented while a long burst streams, long by the write cap live at its AW handshake
-  (3.4).
+* a good AW presented while a long burst streams or in the two cycles after its last W beat, long
+  by the write cap live at its AW handshake (3.4),
+* an AW presented in cycles ``b + 1`` to ``b + 3``, where ``b`` is the cycle of a copy to the live
+  set (6.6) that lowers its domain's ``WR_CAP``, or the access phase of a write that raises
+  ``WR_FULL_MARGIN``.
 
 A regulator that keeps the write caps of the enabled domains within the 32 write queue entries and
-sends bursts of at most ``WR_FULL_MARGIN`` beats meets only the third case.
+sends bursts of at most ``WR_FULL_MARGIN`` beats meets only the last two cases, and the last one
+only when it changes these registers.
 
 3 AXI4 behaviour
 ================
@@ -258,10 +262,11 @@ long burst. It is accepted only when all of the following hold:
 Whether a burst is long is decided in the cycle of its AW handshake, under the write cap that is
 live in that cycle. An AW that waits across an apply which lowers the cap can therefore be taken as
 a long burst. The ranks that a burst covers are those of its start address and of the start
-address plus AxLEN x 2^AxSIZE bytes, for every burst type. The time left in a period is counted
-from the cycle after the period starts (6.7), when the new phase and the cleared quotas are in
-force. In that first cycle a long burst may start whatever its length, so that a burst longer than
-the period still starts. Quota, phase and the time left only delay long bursts and never set
+address plus AxLEN x 2^AxSIZE bytes, for every burst type. The time left in cycle c is the number
+of cycles from c to the rank's next period start, both counted, so it is ``PRD_PERIOD`` in the
+cycle after a period starts (6.7), when the new phase and the cleared quotas are in force. In that
+first cycle a long burst may start whatever its length, so that a burst longer than the period
+still starts. Quota, phase and the time left only delay long bursts and never set
 ``o_wr_domain_full``.
 
 An accepted long burst streams through the write queue, WREADY following the free entries, and its
@@ -488,7 +493,9 @@ without error and has no effect.
 
 PREADY is high in every access phase except one that falls in the first cycle after reset, whose
 setup phase was not seen. That access gets one wait state. Read data and PSLVERR are decided from
-the register state in the setup phase.
+the register state in the setup phase. A write is in force from the cycle after its access phase.
+Values that the units derive from CFG registers, such as the bank timing loads and the
+forced-refresh window, follow up to four cycles later.
 
 6.2 Control and status
 ----------------------
@@ -521,9 +528,10 @@ Offset   Name          Type    Reset       Fields
 0x03C    ID            RO      0x485A0100  Block identifier and version
 =======  ============  ======  ==========  ===============================================
 
-``ENABLE`` starts scheduling. AXI requests are accepted while it is 0 but nothing is issued to
-DRAM. ``REF_EN`` starts refresh. A ``POSTPONE`` or ``PULLIN`` value above 4 reads back as written
-and acts as 4.
+``ENABLE`` starts scheduling. AXI requests are accepted while it is 0, but no request is issued
+to DRAM. ``REF_EN`` starts refresh. Clearing it starts no new refresh and does not stop a refresh
+job that has already started. A ``POSTPONE`` or ``PULLIN`` value above 4 reads back as written and
+acts as 4.
 
 6.3 Timing
 ----------

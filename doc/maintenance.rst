@@ -184,8 +184,16 @@ boundary after next is less than W cycles away, that is from cycle
 2 x tREFI - W of the interval on. The debt stays at or below P + 1 whenever
 W is at most 2 x tREFI and P is at least 1, whatever the gaps between episodes.
 With W above 2 x tREFI, or with P = 0 and W above tREFI, the design gives no
-guarantee, and the limit is kept only while the episodes leave the gaps that a
-claim needs.
+guarantee, even with no ALERT. A rank may start its next refresh while its
+last REF is still inside tRFC1, which keeps the other rank out, so after REF_EN
+is set one rank can serve every unit it owes while the other passes P + 1.
+
+On average every interval must hold one unit of each rank, because the ranks
+never refresh together. A tREFI of 2 x ceil(tRFC1 / 8) cycles or less in
+all-bank mode (208 at the default timing set) therefore lets the debt grow
+without bound, even with no ALERT, until ``a_debt_range`` of
+``hz_refresh_policy`` fails. Each change of rank adds at least 5 cycles to
+that figure, and 11 when the rank that takes over has a bank open.
 
 The following table gives W at the default timing set with a stop bound of 16.
 
@@ -277,15 +285,18 @@ follow-on included.
 
 An ALERT that is low when reset ends starts an episode at once. Its RFMs issue
 after the post-reset quiet time and the post-reset PREA, which are covered by
-section 5.
+section 5. Demand episodes run, and meet the bound of this section, while
+ENABLE is 0. The RFM grid is stopped while ENABLE is 0, so a periodic hold gets
+its first scheduled RFM only after ENABLE is set.
 
 ``hz_prac`` carries a monitor for this bound: a counter starts at 3 in the
 detection cycle of every episode that finds no episode active in demand mode,
 counts every cycle, and stops at the first RFMab on the issued bus. An immediate
 assertion and a concurrent assertion check that it never exceeds 63. Episodes
 that start within the post-reset quiet time, and stop bounds above 34, are
-exempt. The monitor also starts, at 1, in the cycle after a periodic hold
-becomes a demand episode (section 6.4).
+exempt. The monitor also starts, at 1, in cycle x + 1 of section 6.4, in which
+a periodic hold becomes a demand episode, so it bounds the first RFMab by
+x + 63.
 ``hz_refresh`` also instantiates ``hz_refresh_alert_check`` once per rank,
 which applies the rules above to that rank's first RFMab and asserts
 ``a_rank_alert_bound`` in the cycle the bound runs out. The checker is compiled
@@ -314,6 +325,9 @@ End check e                                    See below
 ``o_act_stop`` and ``o_episode_active`` clear  e + 1, if ``i_alert_n`` was high
                                                in cycle e - 2
 =============================================  ===================================
+
+An episode takes ``stop_bound`` as it is in cycle s - 1, and each sequencer
+takes ``rfm_count`` as it is in the cycle of the arm request.
 
 The end check e is the first cycle after the drain request such that every
 RFMab that the episode requested is on slot 1 by cycle e - S - N - 1 and no
@@ -515,16 +529,26 @@ Each slot carries ``rfm_count`` RFMs. The first is on the bus at the slot cycle
 and each further one in the first cycle tRFM allows (123 cycles apart at 980
 nCK). When two scheduled commands of one rank collide, the later one issues in
 the first cycle after the earlier one's tRFM or tRFC1, which depends on the grid
-alone. When both ranks have a scheduled command in the same cycle, rank 0 goes
-first and rank 1 follows one cycle later. Postponement and pull-in are off, and
-catch-up refreshes are not issued in periodic mode. A demand refresh job whose
-REF is not decided when periodic mode goes live is dropped and releases its
-blocks, so it cannot meet the other rank's scheduled REFab inside its tRFC1.
-The grid issues one REFab per rank in every interval, so at every boundary the
-refresh debt of section 2 is back at the value it had when periodic mode took
-effect, and demand mode continues from it. The debt is restarted at P only when
-REF_EN is set, because a restart at each switch to demand mode would issue P
-refreshes ahead of the DRAM's schedule every time.
+alone. A REFab slot and an RFMab slot of one rank in the same cycle issue the
+REFab first. When both ranks have a scheduled command in the same cycle, rank 0
+goes first and rank 1 follows one cycle later. Postponement and pull-in are
+off, and catch-up refreshes are not issued in periodic mode. A demand refresh
+job whose REF is not decided when periodic mode goes live is dropped and
+releases its blocks, so it cannot meet the other rank's scheduled REFab inside
+its tRFC1. The grid issues one REFab per rank in every interval, so at every
+boundary the refresh debt of section 2 is back at the value it had when
+periodic mode took effect, and demand mode continues from it. The debt is
+restarted at P only when REF_EN is set, because a restart at each switch to
+demand mode would issue P refreshes ahead of the DRAM's schedule every time.
+
+A scheduled command waits for at most one slot of the other kind when P and
+tREFI are each long enough for the RFMs of one slot, one REFab and the quiet
+window, which also covers the cycles lost to the other rank's scheduled
+commands. P and tREFI must therefore each be at least rfm_count x
+ceil(tRFM / 8) + ceil(tRFC1 / 8) + ``prd_quiet`` cycles (628 at the default
+timing set with four RFMs). With a shorter period the scheduled commands can
+fall later from period to period until three of them collide, and the RFMs
+still owed from one slot can then be dropped.
 
 6.1.1 Quiet window
 ^^^^^^^^^^^^^^^^^^
@@ -798,7 +822,7 @@ Field                   Register            Use
 ``ref_same_bank``       REF[0]              REFsb instead of REFab
 ``ref_postpone``        REF[6:4]            Postponement limit P
 ``ref_pullin``          REF[10:8]           Pull-in limit U
-``prd_period``          PRD_PERIOD[15:0]    RFM period P in cycles, at least 4
+``prd_period``          PRD_PERIOD[15:0]    RFM period P in cycles, section 6.1
 ``prd_quiet``           PRD_CFG[7:0]        Quiet window, at least 31
 ``prd_act_cap``         PRD_CFG[15:8]       Activation cap K per bank
 ``prd_rot_len``         PRD_ROT[3:0]        Rotation length in periods, 1 to 8

@@ -104,9 +104,9 @@ counts, and 16 read and 8 write entries are the smallest depths that still hold 
 and write caps of a domain (16 and 8). Smaller values elaborate with width warnings and a wrong
 reset configuration, so they are not used.
 
-The address map keeps the order of its fields with the narrower bank group and bank fields, as
-the following table shows. Address bits [33:31] are not decoded, so addresses that differ only
-there reach the same 64-byte block. The domain is ``AxUSER[2:0]``, so domains 8 to 15 act as
+The small build packs the address fields at their widths, as the following table gives. Address
+bits 33 to 31 are ignored, so addresses that differ only in them reach the same block. DECERR is
+decided as in the full-size build. The domain is ``AxUSER[2:0]``, so domains 8 to 15 act as
 domains 0 to 7.
 
 ===========  ========================================
@@ -118,6 +118,8 @@ Bits         Field
 [13]         Bank
 [14]         Rank
 [30:15]      Row
+[33:31]      Ignored
+[39:34]      Must be zero (DECERR otherwise)
 ===========  ========================================
 
 The register map is that of the full-size build, with every field at its bit position and width,
