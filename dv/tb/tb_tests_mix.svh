@@ -384,6 +384,7 @@ class mix_tests;
     int unsigned   raised;
     logic [31:0]   status;
     int unsigned   period;
+    int unsigned   least_period;
     int unsigned   near_switch;
 
     rng = new(seed + 801);
@@ -392,7 +393,10 @@ class mix_tests;
     disabled = NUM_DOMAINS;
     random_maintenance(0);
     cfg_timing.t_refi = 16'(rng.range(1200, 2000));
-    period = rng.range(500, 900);
+    // Least period of the maintenance document: one slot's RFMs, a REFab and the quiet window
+    least_period = (1 << cfg_abo[9:8]) * ((int'(cfg_timing.t_rfm) + 7) / 8) +
+                   (int'(cfg_timing.t_rfc1) + 7) / 8 + 32;
+    period = rng.range(least_period > 500 ? least_period : 500, 900);
     prd_cap = rng.range(6, 10);
     cfg_prd_period = 32'(period);
     cfg_prd_cfg = {16'd0, 8'(prd_cap), 8'd32};
