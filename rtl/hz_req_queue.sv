@@ -140,6 +140,8 @@ module hz_req_queue
   logic        [   ROW_W-1:0] query_row      [  NUM_QUERY];
   logic                       query_hit      [  NUM_QUERY];
   logic                       query_miss     [  NUM_QUERY];
+  logic                       rd_budget_set;
+  logic                       wr_budget_set;
   throttle_t                  rd_throttle;
   throttle_t                  wr_throttle;
   newcomer_t                  rd_new;
@@ -322,14 +324,17 @@ module hz_req_queue
 
   // The at-budget and at-quota vectors are indexed {domain, bank} and the
   // off-phase vector {rank, domain}. A set broadcast in the enqueue cycle is
-  // bypassed because the vectors may show it a cycle later, and it belongs to
-  // the new period even in the cycle of the boundary clear.
-  assign rd_throttle.budget = (i_throttle_set_valid && (i_throttle_set_domain == i_rd_enq_domain) &&
-                               (i_throttle_set_bank == rd_bank)) ||
-                              (!i_interval_start && i_at_budget[{i_rd_enq_domain, rd_bank}]);
-  assign wr_throttle.budget = (i_throttle_set_valid && (i_throttle_set_domain == i_wr_enq_domain) &&
-                               (i_throttle_set_bank == wr_bank)) ||
-                              (!i_interval_start && i_at_budget[{i_wr_enq_domain, wr_bank}]);
+  // bypassed because the vectors may show it a cycle later. A budget set in
+  // the boundary cycle is of the old interval and is dropped with its vector,
+  // as in the entries.
+  assign rd_budget_set = i_throttle_set_valid && (i_throttle_set_domain == i_rd_enq_domain) &&
+                         (i_throttle_set_bank == rd_bank);
+  assign wr_budget_set = i_throttle_set_valid && (i_throttle_set_domain == i_wr_enq_domain) &&
+                         (i_throttle_set_bank == wr_bank);
+  assign rd_throttle.budget = !i_interval_start &&
+                              (rd_budget_set || i_at_budget[{i_rd_enq_domain, rd_bank}]);
+  assign wr_throttle.budget = !i_interval_start &&
+                              (wr_budget_set || i_at_budget[{i_wr_enq_domain, wr_bank}]);
   assign rd_throttle.quota  = (i_quota_set_valid && (i_quota_set_domain == i_rd_enq_domain) &&
                                (i_quota_set_bank == rd_bank)) ||
                               (!i_quota_clear[rd_addr.rank] &&

@@ -182,16 +182,18 @@ module hz_req_queue_entry
   // A newer wait is never below two, so the count runs out on the own wait
   assign wait_out = (wait_r == '0) || (tick_r && (wait_r == WAIT_W'(1'b1)));
 
-  // A pair's throttle causes after this cycle's broadcasts. A set in the
-  // cycle of its clear is the new period's own and survives it.
+  // A pair's throttle causes after this cycle's broadcasts. A budget set in
+  // the boundary cycle comes from an ACT four cycles earlier, which counts in
+  // the old interval, so the interval clear wins over it. The quota unit never
+  // sends a set in the cycle of its rank's clear.
   function automatic throttle_t throttle_update(throttle_t current, domain_t domain);
     throttle_t next;
     next = current;
-    if (i_throttle_set_valid && (i_throttle_set_domain == domain) &&
-        (i_throttle_set_bank == bank)) begin
-      next.budget = 1'b1;
-    end else if (i_interval_start) begin
+    if (i_interval_start) begin
       next.budget = 1'b0;
+    end else if (i_throttle_set_valid && (i_throttle_set_domain == domain) &&
+                 (i_throttle_set_bank == bank)) begin
+      next.budget = 1'b1;
     end
     if (i_quota_set_valid && (i_quota_set_domain == domain) && (i_quota_set_bank == bank)) begin
       next.quota = 1'b1;

@@ -725,11 +725,11 @@ module tb_hz_req_queue;
         close_matching(st.r_cmd, st.r_bank);
       end
     end
-    // A set in the cycle of its clear belongs to the new period
+    // The budget unit sends a set four cycles after its ACT, so a set in the
+    // boundary cycle is of an ACT that counts in the old interval
     if (st.interval) begin
       at_budget_m = '0;
-    end
-    if (st.ts_v) begin
+    end else if (st.ts_v) begin
       at_budget_m[st.ts_d*NUM_BANKS+st.ts_b] = 1'b1;
     end
     for (int r = 0; r < NUM_RANKS; r++) begin
@@ -1743,7 +1743,12 @@ module tb_hz_req_queue;
     drain(4000);
   endtask
 
-  // Budget sets in the cycle of an interval boundary and just after it
+  // Budget sets in the cycle of an interval boundary and just after it. The
+  // budget unit sends a set four cycles after its ACT, so a set in the
+  // boundary cycle is of an ACT that counts in the old interval (interface
+  // specification 6.7), and the new interval's first set comes two cycles
+  // after the boundary at the earliest. The at-budget vector shows a pair in
+  // the cycle of its set, which the tests below copy where it matters.
   task automatic test_boundary();
     logic [BLK_W-1:0] addr_a;
     int               r_0;
@@ -1759,13 +1764,15 @@ module tb_hz_req_queue;
     stage_throttle(6, BANK_A);
     r_1 = stage_read(addr_a, 6);
     step();
-    expect_true(rq_entry[r_0].throttle && rq_entry[r_1].throttle,
-                "set in the boundary cycle lost to the clear");
+    expect_true(!rq_entry[r_0].throttle, "old interval's set in the boundary cycle kept");
+    expect_true(!rq_entry[r_1].throttle, "entry of the boundary cycle took the old interval's set");
     enq_read(addr_a, 6, r_2);
-    expect_true(rq_entry[r_2].throttle, "entry after the boundary missed the new set");
+    expect_true(!rq_entry[r_2].throttle, "entry after the boundary took the old interval's set");
 
     // Boundary with no set, then sets one and two cycles after it
     for (int lag = 1; lag <= 2; lag++) begin
+      stage_throttle(6, BANK_A);
+      step();
       st.interval = 1'b1;
       r_1 = stage_read(addr_a, 6);
       step();
@@ -1785,6 +1792,95 @@ module tb_hz_req_queue;
     set_traffic(.rd(30), .wr(25), .col(30), .row(40), .free(30), .throttle(30), .interval(7));
     run_random(3000);
     drain(3000);
+  endtask
+
+  // A set of a dependant's pair in the boundary cycle, for a dependant taken
+  // before the boundary, a candidate weighed in the boundary cycle and one
+  // that enters in it. Each held entry's own pair is set again two cycles
+  // after the boundary, so it must then activate on its dependant's pair.
+  task automatic test_boundary_dep();
+    logic [BLK_W-1:0] addr_x;
+    logic [BLK_W-1:0] addr_y;
+    logic [BLK_W-1:0] addr_z;
+    int               w_h;
+    int               r_d;
+    int               r_n;
+    int               r_h;
+    int               w_c;
+    int               w_z;
+    int               r_c;
+    addr_x = make_addr(0, 1, 2, 16'h6, 1);
+    addr_y = make_addr(1, 0, 0, 16'h7, 2);
+    addr_z = make_addr(0, 0, 0, 16'h8, 3);
+
+    // Dependant taken before the boundary
+    at_budget_m[1*NUM_BANKS+BANK_B] = 1'b1;
+    enq_write(addr_x, 1, w_h);
+    enq_read(addr_x, 2, r_d);
+    idle(1);
+    expect_true(!wq_entry[w_h].throttle && (int'(wq_entry[w_h].charge) == 2),
+                "write does not borrow from its dependant");
+    at_budget_m[2*NUM_BANKS+BANK_B] = 1'b1;
+    st.interval = 1'b1;
+    stage_throttle(2, BANK_B);
+    step();
+    expect_true(!wq_entry[w_h].throttle && (int'(wq_entry[w_h].charge) == 1),
+                "write not on its own budget after the boundary");
+
+    // A new entry of the dependant's domain is weighed against the record
+    r_n = stage_read(addr_x, 2);
+    step();
+    stage_throttle(1, BANK_B);
+    step();
+    expect_true(!rq_entry[r_n].throttle, "new entry of the dependant's pair throttled");
+    expect_true(!wq_entry[w_h].throttle && (int'(wq_entry[w_h].charge) == 2),
+                "write held by the old interval's set of its dependant's pair");
+    row_cmd(CMD_ACT, BANK_B, 16'h6);
+    col_cmd(1'b1, w_h, 1'b0);
+    col_cmd(1'b0, r_d, 1'b0);
+    col_cmd(1'b0, r_n, 1'b0);
+
+    // Candidate that enters in the cycle before the boundary
+    at_budget_m[3*NUM_BANKS+BANK_C] = 1'b1;
+    enq_read(addr_y, 3, r_h);
+    idle(2);
+    enq_write(addr_y, 4, w_c);
+    at_budget_m[4*NUM_BANKS+BANK_C] = 1'b1;
+    st.interval = 1'b1;
+    stage_throttle(4, BANK_C);
+    step();
+    step();
+    stage_throttle(3, BANK_C);
+    step();
+    expect_true(!rq_entry[r_h].throttle && (int'(rq_entry[r_h].charge) == 4),
+                "read held by the old interval's set of its candidate's pair");
+    row_cmd(CMD_ACT, BANK_C, 16'h7);
+    col_cmd(1'b0, r_h, 1'b0);
+    col_cmd(1'b1, w_c, 1'b0);
+
+    // Candidate that enters in the boundary cycle
+    at_budget_m[5*NUM_BANKS+BANK_A] = 1'b1;
+    enq_write(addr_z, 5, w_z);
+    idle(2);
+    at_budget_m[6*NUM_BANKS+BANK_A] = 1'b1;
+    st.interval = 1'b1;
+    stage_throttle(6, BANK_A);
+    r_c = stage_read(addr_z, 6);
+    step();
+    expect_true(!rq_entry[r_c].throttle, "entry of the boundary cycle took the old interval's set");
+    step();
+    stage_throttle(5, BANK_A);
+    step();
+    expect_true(!wq_entry[w_z].throttle && (int'(wq_entry[w_z].charge) == 6),
+                "write held by the old interval's set of its candidate's pair");
+    idle(2);
+
+    // Random traffic of many domains on few blocks with frequent boundaries
+    pool_row = '{16'h1, 16'h1, 16'h2};
+    set_traffic(.rd(35), .wr(35), .err(5), .col(20), .row(40), .free(30), .throttle(30),
+                .exempt(10), .interval(9), .domain_count(8));
+    run_random(6000);
+    drain(4000);
   endtask
 
   task automatic test_caps();
@@ -1922,6 +2018,7 @@ module tb_hz_req_queue;
       "dep_second_held":  test_dep_second_held();
       "dep_late_hold":    test_dep_late_hold();
       "boundary":         test_boundary();
+      "boundary_dep":     test_boundary_dep();
       "caps":             test_caps();
       "age":              test_age();
       "starve":           test_starve();
