@@ -366,9 +366,11 @@ A held and B held when considered, A released later    Domain 1 from A's release
 =====================================================  ============================================
 
 A request that is not held always activates on its own pair, so domains gain no ACTs beyond their
-own budgets by sharing blocks. A request's starvation threshold also never expires later than that
-of any later request to its block, so that the dependant's starvation bound covers the service of
-the requests ahead of it.
+own budgets by sharing blocks. The starvation wait of a held request starts again from its own
+threshold in every cycle in which it is held (Scheduler, section 7.2). A request's starvation
+threshold also never expires later than that of any later request to its block that entered after
+the request was last held, so that the dependant's starvation bound covers the service of the
+requests ahead of it.
 
 4 Command interface
 ===================

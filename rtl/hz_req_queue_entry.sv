@@ -56,6 +56,7 @@ module hz_req_queue_entry
     input logic      [NUM_RANKS*NUM_DOMAINS-1:0] i_off_phase,
     input logic                                  i_exempt_clear,
     input logic                                  i_tick_next,
+    input logic      [               WAIT_W-1:0] i_dom_wait[NUM_DOMAINS],
 
     output entry_t                  o_entry,
     output logic                    o_valid,
@@ -134,6 +135,7 @@ module hz_req_queue_entry
   logic                     dep_rd;
   logic                     tick_r;
   logic        [WAIT_W-1:0] wait_min;
+  logic        [WAIT_W-1:0] wait_restart;
   logic                     wait_out;
 
   assign bank = {addr_r.rank, addr_r.bg, addr_r.ba};
@@ -181,6 +183,11 @@ module hz_req_queue_entry
 
   // A newer wait is never below two, so the count runs out on the own wait
   assign wait_out = (wait_r == '0) || (tick_r && (wait_r == WAIT_W'(1'b1)));
+
+  // A held entry is outside the starvation bound, so its wait starts again
+  // from its domain's full threshold in every cycle after one in which it is
+  // held. Waits of newer entries taken in such a cycle are dropped.
+  assign wait_restart = i_dom_wait[domain_r];
 
   // A pair's throttle causes after this cycle's broadcasts. A budget set in
   // the boundary cycle comes from an ACT four cycles earlier, which counts in
@@ -336,7 +343,9 @@ module hz_req_queue_entry
       end
 
       // Wait count
-      if (tick_r && (wait_min != '0)) begin
+      if (blocked_r) begin
+        wait_nxt = wait_restart;
+      end else if (tick_r && (wait_min != '0)) begin
         wait_nxt = wait_min - 1'b1;
       end else begin
         wait_nxt = wait_min;
@@ -362,7 +371,7 @@ module hz_req_queue_entry
       dep_open     = !i_free && (dep_free || wr_new_free || rd_new_free);
       blocked_nxt  = own_held && !dep_open;
       charge_nxt   = (own_held && dep_open) ? lender : domain_r;
-      starving_nxt = pending_keep && !blocked_nxt && wait_out;
+      starving_nxt = pending_keep && !blocked_nxt && !blocked_r && wait_out;
     end
   end
 
@@ -493,10 +502,13 @@ module hz_req_queue_entry
                    valid_r && dep_valid_r && dep_rd && (i_rd_new.domain == dep_domain_r) |->
                    (rd_new_throttle == dep_throttle_now));
 
-  // Starving follows the wait count
+  // Starving follows the wait count, which a hold restarts
   a_wait_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !i_alloc |-> (wait_out == (wait_nxt == '0)));
+                   !i_alloc |-> ((wait_out && !blocked_r) == (wait_nxt == '0)));
+  a_wait_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !i_alloc && blocked_r |-> (wait_nxt == wait_restart));
   a_starving_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    starving_r == (pending_r && !blocked_r && (wait_r == '0)));

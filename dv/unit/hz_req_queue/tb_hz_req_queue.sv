@@ -781,10 +781,28 @@ module tb_hz_req_queue;
   int seen_issue;
   int seen_borrow;
 
+  // A held entry's wait starts again after each cycle in which it is held,
+  // as a new entry's does after its enqueue cycle
+  function automatic void restart_held();
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      if (rq_m[e].valid && expect_throttle(rq_m[e])) begin
+        rq_m[e].enq_cycle = cycle;
+        rq_m[e].deadline  = cycle + longint'(dom_cfg[rq_m[e].domain].starve);
+      end
+    end
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      if (wq_m[e].valid && expect_throttle(wq_m[e])) begin
+        wq_m[e].enq_cycle = cycle;
+        wq_m[e].deadline  = cycle + longint'(dom_cfg[wq_m[e].domain].starve);
+      end
+    end
+  endfunction
+
   always @(negedge clk) begin
     cycle++;
     if (rst_n) begin
       check_all();
+      restart_held();
       for (int e = 0; e < WQ_DEPTH; e++) begin
         seen_held += int'(wq_entry[e].pending && !wq_entry[e].order_ok);
         seen_urgent += int'(wq_entry[e].urgent);
@@ -1938,6 +1956,98 @@ module tb_hz_req_queue;
     drain(6000);
   endtask
 
+  // Steps until an entry turns starving, at most limit
+  task automatic steps_to_starve(bit is_write, int entry, int limit, output int steps);
+    steps = 0;
+    while (!(is_write ? wq_entry[entry].starving : rq_entry[entry].starving) && (steps < limit)) begin
+      step();
+      steps++;
+    end
+  endtask
+
+  // A held entry's wait starts again when it is released, for each cause of
+  // hold (Scheduler 7.2). It turns starving more than STARVE and at most
+  // STARVE + 32 cycles after its first cycle out of the hold (Scheduler 7.1).
+  // An entry that activates on its dependant's pair is not held.
+  task automatic test_starve_restart();
+    localparam int STARVE = 100;
+    logic [BLK_W-1:0] addr_a;
+    logic [BLK_W-1:0] addr_b;
+    logic [BLK_W-1:0] addr_c;
+    logic [BLK_W-1:0] addr_d;
+    int               r_b;
+    int               w_q;
+    int               r_p;
+    int               w_h;
+    int               r_d;
+    int               steps;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      dom_cfg[d].starve = 16'(STARVE);
+    end
+    addr_a = make_addr(0, 0, 0, 16'h11, 2);
+    addr_b = make_addr(1, 0, 0, 16'h12, 3);
+    addr_c = make_addr(0, 1, 2, 16'h13, 4);
+    addr_d = make_addr(0, 0, 0, 16'h14, 5);
+
+    // Budget hold over several thresholds, released at the boundary
+    at_budget_m[2*NUM_BANKS+BANK_A] = 1'b1;
+    enq_read(addr_a, 2, r_b);
+    idle(4 * STARVE);
+    expect_true(rq_entry[r_b].throttle && !rq_entry[r_b].starving,
+                "read at its budget not held, or starving");
+    st.interval = 1'b1;
+    step();
+    steps_to_starve(1'b0, r_b, STARVE + 32, steps);
+    expect_true((steps > STARVE) && rq_entry[r_b].starving,
+                $sformatf("read starving %0d cycles after its budget hold ended", steps));
+
+    // Quota hold, released by its rank's clear
+    at_quota_m[3*NUM_BANKS+BANK_C] = 1'b1;
+    enq_write(addr_b, 3, w_q);
+    idle(3 * STARVE);
+    expect_true(wq_entry[w_q].throttle && !wq_entry[w_q].starving,
+                "write at its quota not held, or starving");
+    st.q_clear = 2'b10;
+    step();
+    steps_to_starve(1'b1, w_q, STARVE + 32, steps);
+    expect_true((steps > STARVE) && wq_entry[w_q].starving,
+                $sformatf("write starving %0d cycles after its quota hold ended", steps));
+
+    // Phase hold, released at the phase start
+    off_m[0*NUM_DOMAINS+4] = 1'b1;
+    enq_read(addr_c, 4, r_p);
+    idle(3 * STARVE);
+    expect_true(rq_entry[r_p].throttle && !rq_entry[r_p].starving,
+                "read out of phase not held, or starving");
+    st.off_v   = 1'b1;
+    st.off_idx = 0 * NUM_DOMAINS + 4;
+    step();
+    steps_to_starve(1'b0, r_p, STARVE + 32, steps);
+    expect_true((steps > STARVE) && rq_entry[r_p].starving,
+                $sformatf("read starving %0d cycles after its phase hold ended", steps));
+
+    // A write at its budget that borrows keeps its wait
+    at_budget_m[5*NUM_BANKS+BANK_A] = 1'b1;
+    enq_write(addr_d, 5, w_h);
+    enq_read(addr_d, 6, r_d);
+    idle(1);
+    expect_true(!wq_entry[w_h].throttle && (int'(wq_entry[w_h].charge) == 6),
+                "write does not borrow from its dependant");
+    steps_to_starve(1'b1, w_h, STARVE + 32, steps);
+    expect_true(wq_entry[w_h].starving && !wq_entry[w_h].throttle,
+                "borrowing write not starving within its threshold");
+    idle(2);
+
+    // Random holds and releases with short thresholds
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      dom_cfg[d].starve = 16'($urandom_range(0, 200));
+    end
+    set_traffic(.rd(20), .wr(15), .col(6), .row(20), .free(30), .throttle(8), .exempt(10),
+                .quota(3), .off(2), .interval(400));
+    run_random(6000);
+    drain(6000);
+  endtask
+
   task automatic test_random_mix();
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       dom_cfg[d].starve = 16'($urandom_range(50, 2000));
@@ -2022,6 +2132,7 @@ module tb_hz_req_queue;
       "caps":             test_caps();
       "age":              test_age();
       "starve":           test_starve();
+      "starve_restart":   test_starve_restart();
       "random_mix":       test_random_mix();
       "reset_mid":        test_reset_mid();
       default:            fail($sformatf("unknown test %s", test_name));
