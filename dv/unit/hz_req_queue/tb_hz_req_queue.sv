@@ -725,11 +725,11 @@ module tb_hz_req_queue;
         close_matching(st.r_cmd, st.r_bank);
       end
     end
-    // A set in the cycle of its clear belongs to the new period
+    // The budget unit sends a set four cycles after its ACT, so a set in the
+    // boundary cycle is of an ACT that counts in the old interval
     if (st.interval) begin
       at_budget_m = '0;
-    end
-    if (st.ts_v) begin
+    end else if (st.ts_v) begin
       at_budget_m[st.ts_d*NUM_BANKS+st.ts_b] = 1'b1;
     end
     for (int r = 0; r < NUM_RANKS; r++) begin
@@ -781,10 +781,28 @@ module tb_hz_req_queue;
   int seen_issue;
   int seen_borrow;
 
+  // A held entry's wait starts again after each cycle in which it is held,
+  // as a new entry's does after its enqueue cycle
+  function automatic void restart_held();
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      if (rq_m[e].valid && expect_throttle(rq_m[e])) begin
+        rq_m[e].enq_cycle = cycle;
+        rq_m[e].deadline  = cycle + longint'(dom_cfg[rq_m[e].domain].starve);
+      end
+    end
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      if (wq_m[e].valid && expect_throttle(wq_m[e])) begin
+        wq_m[e].enq_cycle = cycle;
+        wq_m[e].deadline  = cycle + longint'(dom_cfg[wq_m[e].domain].starve);
+      end
+    end
+  endfunction
+
   always @(negedge clk) begin
     cycle++;
     if (rst_n) begin
       check_all();
+      restart_held();
       for (int e = 0; e < WQ_DEPTH; e++) begin
         seen_held += int'(wq_entry[e].pending && !wq_entry[e].order_ok);
         seen_urgent += int'(wq_entry[e].urgent);
@@ -1743,7 +1761,12 @@ module tb_hz_req_queue;
     drain(4000);
   endtask
 
-  // Budget sets in the cycle of an interval boundary and just after it
+  // Budget sets in the cycle of an interval boundary and just after it. The
+  // budget unit sends a set four cycles after its ACT, so a set in the
+  // boundary cycle is of an ACT that counts in the old interval (interface
+  // specification 6.7), and the new interval's first set comes two cycles
+  // after the boundary at the earliest. The at-budget vector shows a pair in
+  // the cycle of its set, which the tests below copy where it matters.
   task automatic test_boundary();
     logic [BLK_W-1:0] addr_a;
     int               r_0;
@@ -1759,13 +1782,15 @@ module tb_hz_req_queue;
     stage_throttle(6, BANK_A);
     r_1 = stage_read(addr_a, 6);
     step();
-    expect_true(rq_entry[r_0].throttle && rq_entry[r_1].throttle,
-                "set in the boundary cycle lost to the clear");
+    expect_true(!rq_entry[r_0].throttle, "old interval's set in the boundary cycle kept");
+    expect_true(!rq_entry[r_1].throttle, "entry of the boundary cycle took the old interval's set");
     enq_read(addr_a, 6, r_2);
-    expect_true(rq_entry[r_2].throttle, "entry after the boundary missed the new set");
+    expect_true(!rq_entry[r_2].throttle, "entry after the boundary took the old interval's set");
 
     // Boundary with no set, then sets one and two cycles after it
     for (int lag = 1; lag <= 2; lag++) begin
+      stage_throttle(6, BANK_A);
+      step();
       st.interval = 1'b1;
       r_1 = stage_read(addr_a, 6);
       step();
@@ -1785,6 +1810,95 @@ module tb_hz_req_queue;
     set_traffic(.rd(30), .wr(25), .col(30), .row(40), .free(30), .throttle(30), .interval(7));
     run_random(3000);
     drain(3000);
+  endtask
+
+  // A set of a dependant's pair in the boundary cycle, for a dependant taken
+  // before the boundary, a candidate weighed in the boundary cycle and one
+  // that enters in it. Each held entry's own pair is set again two cycles
+  // after the boundary, so it must then activate on its dependant's pair.
+  task automatic test_boundary_dep();
+    logic [BLK_W-1:0] addr_x;
+    logic [BLK_W-1:0] addr_y;
+    logic [BLK_W-1:0] addr_z;
+    int               w_h;
+    int               r_d;
+    int               r_n;
+    int               r_h;
+    int               w_c;
+    int               w_z;
+    int               r_c;
+    addr_x = make_addr(0, 1, 2, 16'h6, 1);
+    addr_y = make_addr(1, 0, 0, 16'h7, 2);
+    addr_z = make_addr(0, 0, 0, 16'h8, 3);
+
+    // Dependant taken before the boundary
+    at_budget_m[1*NUM_BANKS+BANK_B] = 1'b1;
+    enq_write(addr_x, 1, w_h);
+    enq_read(addr_x, 2, r_d);
+    idle(1);
+    expect_true(!wq_entry[w_h].throttle && (int'(wq_entry[w_h].charge) == 2),
+                "write does not borrow from its dependant");
+    at_budget_m[2*NUM_BANKS+BANK_B] = 1'b1;
+    st.interval = 1'b1;
+    stage_throttle(2, BANK_B);
+    step();
+    expect_true(!wq_entry[w_h].throttle && (int'(wq_entry[w_h].charge) == 1),
+                "write not on its own budget after the boundary");
+
+    // A new entry of the dependant's domain is weighed against the record
+    r_n = stage_read(addr_x, 2);
+    step();
+    stage_throttle(1, BANK_B);
+    step();
+    expect_true(!rq_entry[r_n].throttle, "new entry of the dependant's pair throttled");
+    expect_true(!wq_entry[w_h].throttle && (int'(wq_entry[w_h].charge) == 2),
+                "write held by the old interval's set of its dependant's pair");
+    row_cmd(CMD_ACT, BANK_B, 16'h6);
+    col_cmd(1'b1, w_h, 1'b0);
+    col_cmd(1'b0, r_d, 1'b0);
+    col_cmd(1'b0, r_n, 1'b0);
+
+    // Candidate that enters in the cycle before the boundary
+    at_budget_m[3*NUM_BANKS+BANK_C] = 1'b1;
+    enq_read(addr_y, 3, r_h);
+    idle(2);
+    enq_write(addr_y, 4, w_c);
+    at_budget_m[4*NUM_BANKS+BANK_C] = 1'b1;
+    st.interval = 1'b1;
+    stage_throttle(4, BANK_C);
+    step();
+    step();
+    stage_throttle(3, BANK_C);
+    step();
+    expect_true(!rq_entry[r_h].throttle && (int'(rq_entry[r_h].charge) == 4),
+                "read held by the old interval's set of its candidate's pair");
+    row_cmd(CMD_ACT, BANK_C, 16'h7);
+    col_cmd(1'b0, r_h, 1'b0);
+    col_cmd(1'b1, w_c, 1'b0);
+
+    // Candidate that enters in the boundary cycle
+    at_budget_m[5*NUM_BANKS+BANK_A] = 1'b1;
+    enq_write(addr_z, 5, w_z);
+    idle(2);
+    at_budget_m[6*NUM_BANKS+BANK_A] = 1'b1;
+    st.interval = 1'b1;
+    stage_throttle(6, BANK_A);
+    r_c = stage_read(addr_z, 6);
+    step();
+    expect_true(!rq_entry[r_c].throttle, "entry of the boundary cycle took the old interval's set");
+    step();
+    stage_throttle(5, BANK_A);
+    step();
+    expect_true(!wq_entry[w_z].throttle && (int'(wq_entry[w_z].charge) == 6),
+                "write held by the old interval's set of its candidate's pair");
+    idle(2);
+
+    // Random traffic of many domains on few blocks with frequent boundaries
+    pool_row = '{16'h1, 16'h1, 16'h2};
+    set_traffic(.rd(35), .wr(35), .err(5), .col(20), .row(40), .free(30), .throttle(30),
+                .exempt(10), .interval(9), .domain_count(8));
+    run_random(6000);
+    drain(4000);
   endtask
 
   task automatic test_caps();
@@ -1838,6 +1952,98 @@ module tb_hz_req_queue;
     end
     set_traffic(.rd(20), .wr(15), .col(8), .row(20), .free(30), .throttle(5), .quota(2), .off(1),
                 .interval(700));
+    run_random(6000);
+    drain(6000);
+  endtask
+
+  // Steps until an entry turns starving, at most limit
+  task automatic steps_to_starve(bit is_write, int entry, int limit, output int steps);
+    steps = 0;
+    while (!(is_write ? wq_entry[entry].starving : rq_entry[entry].starving) && (steps < limit)) begin
+      step();
+      steps++;
+    end
+  endtask
+
+  // A held entry's wait starts again when it is released, for each cause of
+  // hold (Scheduler 7.2). It turns starving more than STARVE and at most
+  // STARVE + 32 cycles after its first cycle out of the hold (Scheduler 7.1).
+  // An entry that activates on its dependant's pair is not held.
+  task automatic test_starve_restart();
+    localparam int STARVE = 100;
+    logic [BLK_W-1:0] addr_a;
+    logic [BLK_W-1:0] addr_b;
+    logic [BLK_W-1:0] addr_c;
+    logic [BLK_W-1:0] addr_d;
+    int               r_b;
+    int               w_q;
+    int               r_p;
+    int               w_h;
+    int               r_d;
+    int               steps;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      dom_cfg[d].starve = 16'(STARVE);
+    end
+    addr_a = make_addr(0, 0, 0, 16'h11, 2);
+    addr_b = make_addr(1, 0, 0, 16'h12, 3);
+    addr_c = make_addr(0, 1, 2, 16'h13, 4);
+    addr_d = make_addr(0, 0, 0, 16'h14, 5);
+
+    // Budget hold over several thresholds, released at the boundary
+    at_budget_m[2*NUM_BANKS+BANK_A] = 1'b1;
+    enq_read(addr_a, 2, r_b);
+    idle(4 * STARVE);
+    expect_true(rq_entry[r_b].throttle && !rq_entry[r_b].starving,
+                "read at its budget not held, or starving");
+    st.interval = 1'b1;
+    step();
+    steps_to_starve(1'b0, r_b, STARVE + 32, steps);
+    expect_true((steps > STARVE) && rq_entry[r_b].starving,
+                $sformatf("read starving %0d cycles after its budget hold ended", steps));
+
+    // Quota hold, released by its rank's clear
+    at_quota_m[3*NUM_BANKS+BANK_C] = 1'b1;
+    enq_write(addr_b, 3, w_q);
+    idle(3 * STARVE);
+    expect_true(wq_entry[w_q].throttle && !wq_entry[w_q].starving,
+                "write at its quota not held, or starving");
+    st.q_clear = 2'b10;
+    step();
+    steps_to_starve(1'b1, w_q, STARVE + 32, steps);
+    expect_true((steps > STARVE) && wq_entry[w_q].starving,
+                $sformatf("write starving %0d cycles after its quota hold ended", steps));
+
+    // Phase hold, released at the phase start
+    off_m[0*NUM_DOMAINS+4] = 1'b1;
+    enq_read(addr_c, 4, r_p);
+    idle(3 * STARVE);
+    expect_true(rq_entry[r_p].throttle && !rq_entry[r_p].starving,
+                "read out of phase not held, or starving");
+    st.off_v   = 1'b1;
+    st.off_idx = 0 * NUM_DOMAINS + 4;
+    step();
+    steps_to_starve(1'b0, r_p, STARVE + 32, steps);
+    expect_true((steps > STARVE) && rq_entry[r_p].starving,
+                $sformatf("read starving %0d cycles after its phase hold ended", steps));
+
+    // A write at its budget that borrows keeps its wait
+    at_budget_m[5*NUM_BANKS+BANK_A] = 1'b1;
+    enq_write(addr_d, 5, w_h);
+    enq_read(addr_d, 6, r_d);
+    idle(1);
+    expect_true(!wq_entry[w_h].throttle && (int'(wq_entry[w_h].charge) == 6),
+                "write does not borrow from its dependant");
+    steps_to_starve(1'b1, w_h, STARVE + 32, steps);
+    expect_true(wq_entry[w_h].starving && !wq_entry[w_h].throttle,
+                "borrowing write not starving within its threshold");
+    idle(2);
+
+    // Random holds and releases with short thresholds
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      dom_cfg[d].starve = 16'($urandom_range(0, 200));
+    end
+    set_traffic(.rd(20), .wr(15), .col(6), .row(20), .free(30), .throttle(8), .exempt(10),
+                .quota(3), .off(2), .interval(400));
     run_random(6000);
     drain(6000);
   endtask
@@ -1922,9 +2128,11 @@ module tb_hz_req_queue;
       "dep_second_held":  test_dep_second_held();
       "dep_late_hold":    test_dep_late_hold();
       "boundary":         test_boundary();
+      "boundary_dep":     test_boundary_dep();
       "caps":             test_caps();
       "age":              test_age();
       "starve":           test_starve();
+      "starve_restart":   test_starve_restart();
       "random_mix":       test_random_mix();
       "reset_mid":        test_reset_mid();
       default:            fail($sformatf("unknown test %s", test_name));
