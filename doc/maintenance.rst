@@ -209,11 +209,11 @@ synchronized ALERT_n is low and no episode is active, and ``o_episode_active``
 is asserted from the detection register on, three cycles after ALERT_n falls.
 Activations continue for ``stop_bound`` cycles, then ``o_act_stop`` blocks them
 on both ranks. Each rank then receives ``rfm_count`` RFMab (1, 2 or 4), tRFM
-apart. The episode ends when the last tRFM has expired on both ranks
-(``i_rfm_busy`` low) and ``abo_settle`` further cycles have passed with ALERT_n
-high at the end. If ALERT_n is still low then, a follow-on episode starts at
-once, with no stop bound, so activations stay blocked and each rank's next RFM
-issues as soon as readiness allows it.
+apart. The episode ends when the tRFM of its last RFMab has expired on both
+ranks (``i_rfm_demand_busy`` low) and ``abo_settle`` further cycles have passed
+with ALERT_n high at the end. If ALERT_n is still low then, a follow-on episode
+starts at once, with no stop bound, so activations stay blocked and each rank's
+next RFM issues as soon as readiness allows it.
 
 Each episode sends two pulses on ``o_rfm_req`` to both ranks. The first, in the
 detection cycle, arms the sequencer: the rank owes ``rfm_count`` RFMs and starts
@@ -296,7 +296,8 @@ only for simulation.
 
 The episode state is a function of ``i_alert_n``, the RFMab commands on slot 1
 and the configuration alone, so the cycles below can be predicted from the
-ports. Cycles are numbered as in section 4.1, and ``i_alert_n`` is in cycle f
+ports, except for an end check while a rank holds a forced claim (see below).
+Cycles are numbered as in section 4.1, and ``i_alert_n`` is in cycle f
 when the clock edge that ends cycle f samples it. B is ``stop_bound``, S is
 ``abo_settle`` and N is tRFM in cycles (T_RFM / 8 rounded up, 123 at 980 nCK).
 The following table gives the timeline of an episode that finds no episode
@@ -315,13 +316,17 @@ End check e                                    See below
                                                in cycle e - 2
 =============================================  ===================================
 
-The end check e is the first cycle after the drain request such that every
-RFMab that the episode requested is on slot 1 by cycle e - S - N - 1 and no
-other RFMab is on slot 1 in cycles e - S - N through e + 2. It is normally the
-episode's last RFMab plus N + S + 1. The upper end e + 2 matters only for an
-RFMab that is decided during the settle time, such as a scheduled RFM after a
-switch to periodic mode, which the engine sees two cycles before it reaches the
-bus and which restarts the settle time.
+The end check e is the first cycle after the drain request d such that every
+RFMab of the episode is on slot 1 by cycle e - S - N - 1, which makes e the
+episode's last RFMab plus N + S + 1. The RFMabs of the episode are the
+``rfm_count`` RFMabs per rank that the sequencers issue for its requests. When
+no rank holds a forced claim (section 2.2) at d, they are the first
+``rfm_count`` RFMabs of each rank on slot 1 from cycle d + 4 on, because a
+scheduled RFMab decided before d is on the bus by d + 2 and from d on a
+sequencer decides no scheduled command ahead of them (section 6.4). Other
+RFMabs, those of the periodic grid included, do not move e. The grid can issue
+RFMabs less than S + N + 3 cycles apart without end, and an episode that waited
+for a gap between them would keep activations stopped for good.
 
 If ``i_alert_n`` was low in cycle e - 2, a follow-on episode starts in
 s = e + 1. It has no stop bound, so ``o_act_stop`` stays high, and its two RFM
@@ -738,12 +743,12 @@ demand mode                    demand mode has no grid to clear it. The first RF
                                episode then ends as in section 3.3. It is not a
                                new episode, so no EPISODE or ALERT event is
                                counted, and it keeps its charged domain.
-Demand episode, switch to      The episode completes under demand rules. If
-periodic mode                  ``i_alert_n`` is still low at its end check, the
-                               follow-on is a periodic hold with no stop bound, so
-                               activations stay stopped until the scheduled RFMs
-                               clear the ALERT. A scheduled RFMab that is decided
-                               during the settle time restarts it (section 3.3).
+Demand episode, switch to      The episode completes under demand rules, and the
+periodic mode                  scheduled RFMabs do not move its end check (section
+                               3.3). If ``i_alert_n`` is still low at its end
+                               check, the follow-on is a periodic hold with no
+                               stop bound, so activations stay stopped until the
+                               scheduled RFMs clear the ALERT.
 =============================  ===================================================
 
 After a switch to demand mode, the first RFMab on the bus follows cycle x within
@@ -757,11 +762,12 @@ window takes the mode at its first cycle and completes with its slot even if
 the mode changes inside it.
 
 A demand episode still in force when periodic mode takes effect completes under
-demand rules. Its RFMs go ahead of every scheduled command of the rank: a quiet
-window that finds RFMs owed and released turns into the RFM job, and a window
-that starts while they are served waits for them. A scheduled command whose rank
-is then inside that episode's tRFM, or still serving it, issues late and is
-flagged as in section 6.1.2. The grid itself does not move.
+demand rules. Its RFMs go ahead of every scheduled command of the rank once they
+are released: a quiet window or a scheduled command not yet decided turns into
+the RFM job, and a window that starts while they are served waits for them. A
+scheduled command whose rank is then inside that episode's tRFM, or still
+serving it, issues late and is flagged as in section 6.1.2. The grid itself does
+not move.
 
 An RFM request that arrives in demand mode while a quiet window of the periodic
 grid still holds the rank (a periodic ALERT hold that becomes a demand episode

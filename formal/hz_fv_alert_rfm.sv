@@ -183,6 +183,7 @@ module hz_fv_alert_rfm
   logic        [            NUM_RANKS-1:0] col_block;
   logic        [            NUM_BANKS-1:0] bank_block;
   logic        [            NUM_RANKS-1:0] rfm_busy;
+  logic        [            NUM_RANKS-1:0] rfm_demand_busy;
   logic                                    interval_start;
   logic                                    prd_late;
   logic                                    act_stop;
@@ -217,26 +218,27 @@ module hz_fv_alert_rfm
   );
 
   hz_refresh u_refresh (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_ctrl          (ctrl),
-      .i_timing        (TIMING_FV),
-      .i_issued0       (issued0_r),
-      .i_issued1       (issued1_r),
-      .i_rank_ready    (rank_ready),
-      .i_bank_open     (bank_open),
-      .i_rank_pending  (i_rank_pending),
-      .i_rfm_req       (rfm_req),
-      .i_prd_quiet     (prd_quiet),
-      .i_prd_slot      (prd_slot),
-      .o_maint_reserve (maint_reserve),
-      .o_maint_cmd     (maint_cmd),
-      .o_act_block     (act_block),
-      .o_col_block     (col_block),
-      .o_bank_block    (bank_block),
-      .o_rfm_busy      (rfm_busy),
-      .o_interval_start(interval_start),
-      .o_prd_late      (prd_late)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_ctrl           (ctrl),
+      .i_timing         (TIMING_FV),
+      .i_issued0        (issued0_r),
+      .i_issued1        (issued1_r),
+      .i_rank_ready     (rank_ready),
+      .i_bank_open      (bank_open),
+      .i_rank_pending   (i_rank_pending),
+      .i_rfm_req        (rfm_req),
+      .i_prd_quiet      (prd_quiet),
+      .i_prd_slot       (prd_slot),
+      .o_maint_reserve  (maint_reserve),
+      .o_maint_cmd      (maint_cmd),
+      .o_act_block      (act_block),
+      .o_col_block      (col_block),
+      .o_bank_block     (bank_block),
+      .o_rfm_busy       (rfm_busy),
+      .o_rfm_demand_busy(rfm_demand_busy),
+      .o_interval_start (interval_start),
+      .o_prd_late       (prd_late)
   );
 
   hz_prac u_prac (
@@ -249,6 +251,7 @@ module hz_fv_alert_rfm
       .i_issued1            (issued1_r),
       .i_interval_start     (interval_start),
       .i_rfm_busy           (rfm_busy),
+      .i_rfm_demand_busy    (rfm_demand_busy),
       .o_act_stop           (act_stop),
       .o_rfm_req            (rfm_req),
       .o_prd_quiet          (prd_quiet),

@@ -195,6 +195,7 @@ module hz_ddr5_mc
   logic [NUM_BANKS-1:0]    maint_bank_block;
   logic                    interval_start;
   logic [NUM_RANKS-1:0]    rfm_busy;
+  logic [NUM_RANKS-1:0]    rfm_demand_busy;
   logic                    prd_late;
 
   logic                    act_stop;
@@ -435,6 +436,7 @@ module hz_ddr5_mc
     .o_col_block      (maint_col_block),
     .o_bank_block     (maint_bank_block),
     .o_rfm_busy       (rfm_busy),
+    .o_rfm_demand_busy(rfm_demand_busy),
     .o_interval_start (interval_start),
     .o_prd_late       (prd_late)
   );
@@ -449,6 +451,7 @@ module hz_ddr5_mc
     .i_issued1             (issued1),
     .i_interval_start      (interval_start),
     .i_rfm_busy            (rfm_busy),
+    .i_rfm_demand_busy     (rfm_demand_busy),
     .o_act_stop            (act_stop),
     .o_rfm_req             (rfm_req),
     .o_prd_quiet           (prd_quiet),

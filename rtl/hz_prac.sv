@@ -14,6 +14,7 @@ module hz_prac
     input issued_t                   i_issued1,
     input logic                      i_interval_start,
     input logic      [NUM_RANKS-1:0] i_rfm_busy,
+    input logic      [NUM_RANKS-1:0] i_rfm_demand_busy,
 
     // Episode control
     output logic                 o_act_stop,
@@ -90,21 +91,22 @@ module hz_prac
   logic demand;
 
   hz_prac_abo u_abo (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_alert         (alert),
-      .i_periodic      (i_ctrl.periodic),
-      .i_stop_bound    (i_ctrl.stop_bound),
-      .i_settle        (i_ctrl.abo_settle),
-      .i_rfm_busy      (i_rfm_busy),
-      .i_rfm_on_bus    (rfm_valid),
-      .o_act_stop      (o_act_stop),
-      .o_rfm_req       (o_rfm_req),
-      .o_episode_active(o_episode_active),
-      .o_episode_start (episode_start),
-      .o_followon      (followon),
-      .o_demand        (demand),
-      .o_alert_periodic(o_evt_alert_periodic)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_alert          (alert),
+      .i_periodic       (i_ctrl.periodic),
+      .i_stop_bound     (i_ctrl.stop_bound),
+      .i_settle         (i_ctrl.abo_settle),
+      .i_rfm_busy       (i_rfm_busy),
+      .i_rfm_demand_busy(i_rfm_demand_busy),
+      .i_rfm_on_bus     (rfm_valid),
+      .o_act_stop       (o_act_stop),
+      .o_rfm_req        (o_rfm_req),
+      .o_episode_active (o_episode_active),
+      .o_episode_start  (episode_start),
+      .o_followon       (followon),
+      .o_demand         (demand),
+      .o_alert_periodic (o_evt_alert_periodic)
   );
 
   assign o_evt_episode = episode_start;

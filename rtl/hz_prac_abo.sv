@@ -13,6 +13,7 @@ module hz_prac_abo
     input logic [   STOP_W-1:0] i_stop_bound,
     input logic [ SETTLE_W-1:0] i_settle,
     input logic [NUM_RANKS-1:0] i_rfm_busy,
+    input logic [NUM_RANKS-1:0] i_rfm_demand_busy,
     input logic                 i_rfm_on_bus,
 
     output logic                 o_act_stop,
@@ -110,15 +111,17 @@ module hz_prac_abo
         end
       end
 
+      // Only the episode's own RFMs count. The scheduled RFMs of the periodic
+      // grid follow each other closely enough to hold the engine here forever.
       EP_SERVE: begin
-        if (i_rfm_busy == '0) begin
+        if (i_rfm_demand_busy == '0) begin
           state_nxt        = EP_SETTLE;
           settle_count_nxt = i_settle;
         end
       end
 
       EP_SETTLE: begin
-        if (i_rfm_busy != '0) begin
+        if (i_rfm_demand_busy != '0) begin
           state_nxt = EP_SERVE;
         end else if (settle_count_r != '0) begin
           settle_count_nxt = settle_count_r - 1'b1;

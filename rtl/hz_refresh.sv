@@ -28,6 +28,7 @@ module hz_refresh
     output logic  [NUM_RANKS-1:0] o_col_block,
     output logic  [NUM_BANKS-1:0] o_bank_block,
     output logic  [NUM_RANKS-1:0] o_rfm_busy,
+    output logic  [NUM_RANKS-1:0] o_rfm_demand_busy,
     output logic                  o_interval_start,
     output logic                  o_prd_late
 );
@@ -81,6 +82,7 @@ module hz_refresh
   logic     [     NUM_RANKS-1:0] seq_col_block;
   logic     [BANKS_PER_RANK-1:0] seq_bank_block    [NUM_RANKS];
   logic     [     NUM_RANKS-1:0] seq_rfm_busy;
+  logic     [     NUM_RANKS-1:0] seq_rfm_demand_busy;
   logic     [     NUM_RANKS-1:0] seq_rfm_owed;
   logic     [     NUM_RANKS-1:0] ref_force;
   logic     [     NUM_RANKS-1:0] seq_idle;
@@ -118,48 +120,49 @@ module hz_refresh
     end
 
     hz_refresh_seq u_seq (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_t_rfc1        (i_timing.t_rfc1),
-        .i_t_rfcsb       (i_timing.t_rfcsb),
-        .i_t_rfm         (i_timing.t_rfm),
-        .i_quiet_done    (quiet_done),
-        .i_rfm_count     (i_ctrl.rfm_count),
-        .i_ref_start     (ref_start[r]),
-        .i_ref_force     (ref_force[r]),
-        .i_ref_abort     (ref_abort[r]),
-        .i_ref_off       (i_ctrl.periodic),
-        .i_ref_same_bank (i_ctrl.ref_same_bank),
-        .i_ref_ba        (ref_ba[r]),
-        .i_rfm_req       (i_rfm_req[r]),
-        .i_sched_quiet   (i_prd_quiet[r] || ref_quiet_r[r]),
-        .i_sched_col_stop(sched_col_stop[r]),
-        .i_sched_prea    (sched_prea[r]),
-        .i_slot_rfm      (i_prd_slot[r]),
-        .i_slot_ref      (ref_slot_r[r]),
-        .i_rdy_prea      (i_rank_ready.prea[r]),
-        .i_rdy_refab     (i_rank_ready.refab[r]),
-        .i_rdy_rfmab     (i_rank_ready.rfmab[r]),
-        .i_rdy_refsb     (rdy_refsb),
-        .i_rdy_presb     (rdy_presb),
-        .i_bank_open     (i_bank_open[BASE+:BANKS_PER_RANK]),
-        .i_bank_opened   (opened_r[BASE+:BANKS_PER_RANK]),
-        .o_req           (seq_req[r]),
-        .i_grant         (seq_grant[r]),
-        .o_act_block     (seq_act_block[r]),
-        .o_col_block     (seq_col_block[r]),
-        .o_bank_block    (seq_bank_block[r]),
-        .o_rfm_busy      (seq_rfm_busy[r]),
-        .o_rfm_owed      (seq_rfm_owed[r]),
-        .o_rfm_arm       (seq_rfm_arm[r]),
-        .o_ready         (seq_ready[r]),
-        .o_idle          (seq_idle[r]),
-        .o_in_refresh    (seq_in_refresh[r]),
-        .o_ref_hold      (seq_ref_hold[r]),
-        .o_ref_defer     (seq_ref_defer[r]),
-        .o_ref_done      (seq_ref_done[r]),
-        .o_slot_ref_done (seq_slot_ref_done[r]),
-        .o_slot_late     (seq_slot_late[r])
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_t_rfc1         (i_timing.t_rfc1),
+        .i_t_rfcsb        (i_timing.t_rfcsb),
+        .i_t_rfm          (i_timing.t_rfm),
+        .i_quiet_done     (quiet_done),
+        .i_rfm_count      (i_ctrl.rfm_count),
+        .i_ref_start      (ref_start[r]),
+        .i_ref_force      (ref_force[r]),
+        .i_ref_abort      (ref_abort[r]),
+        .i_ref_off        (i_ctrl.periodic),
+        .i_ref_same_bank  (i_ctrl.ref_same_bank),
+        .i_ref_ba         (ref_ba[r]),
+        .i_rfm_req        (i_rfm_req[r]),
+        .i_sched_quiet    (i_prd_quiet[r] || ref_quiet_r[r]),
+        .i_sched_col_stop (sched_col_stop[r]),
+        .i_sched_prea     (sched_prea[r]),
+        .i_slot_rfm       (i_prd_slot[r]),
+        .i_slot_ref       (ref_slot_r[r]),
+        .i_rdy_prea       (i_rank_ready.prea[r]),
+        .i_rdy_refab      (i_rank_ready.refab[r]),
+        .i_rdy_rfmab      (i_rank_ready.rfmab[r]),
+        .i_rdy_refsb      (rdy_refsb),
+        .i_rdy_presb      (rdy_presb),
+        .i_bank_open      (i_bank_open[BASE+:BANKS_PER_RANK]),
+        .i_bank_opened    (opened_r[BASE+:BANKS_PER_RANK]),
+        .o_req            (seq_req[r]),
+        .i_grant          (seq_grant[r]),
+        .o_act_block      (seq_act_block[r]),
+        .o_col_block      (seq_col_block[r]),
+        .o_bank_block     (seq_bank_block[r]),
+        .o_rfm_busy       (seq_rfm_busy[r]),
+        .o_rfm_demand_busy(seq_rfm_demand_busy[r]),
+        .o_rfm_owed       (seq_rfm_owed[r]),
+        .o_rfm_arm        (seq_rfm_arm[r]),
+        .o_ready          (seq_ready[r]),
+        .o_idle           (seq_idle[r]),
+        .o_in_refresh     (seq_in_refresh[r]),
+        .o_ref_hold       (seq_ref_hold[r]),
+        .o_ref_defer      (seq_ref_defer[r]),
+        .o_ref_done       (seq_ref_done[r]),
+        .o_slot_ref_done  (seq_slot_ref_done[r]),
+        .o_slot_late      (seq_slot_late[r])
     );
 
     assign rank_deferred[r] = |deferred_r[BASE+:BANKS_PER_RANK];
@@ -187,9 +190,10 @@ module hz_refresh
 `endif
   end
 
-  assign o_act_block = seq_act_block;
-  assign o_col_block = seq_col_block;
-  assign o_rfm_busy  = seq_rfm_busy;
+  assign o_act_block       = seq_act_block;
+  assign o_col_block       = seq_col_block;
+  assign o_rfm_busy        = seq_rfm_busy;
+  assign o_rfm_demand_busy = seq_rfm_demand_busy;
 
   // ===========================================================================
   // Demand refresh policy

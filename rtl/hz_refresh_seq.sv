@@ -50,6 +50,7 @@ module hz_refresh_seq
     output logic                      o_col_block,
     output logic [BANKS_PER_RANK-1:0] o_bank_block,
     output logic                      o_rfm_busy,
+    output logic                      o_rfm_demand_busy,
     output logic                      o_rfm_owed,
     output logic                      o_rfm_arm,
     output logic                      o_ready,
@@ -91,6 +92,8 @@ module hz_refresh_seq
   logic                            rfm_go_nxt;
   logic       [    RULE_CYC_W-1:0] rfm_timer_r;
   logic       [    RULE_CYC_W-1:0] rfm_timer_nxt;
+  logic       [    RULE_CYC_W-1:0] demand_timer_r;
+  logic       [    RULE_CYC_W-1:0] demand_timer_nxt;
   logic       [    RULE_CYC_W-1:0] ref_timer_r;
   logic       [    RULE_CYC_W-1:0] ref_timer_nxt;
 
@@ -171,6 +174,7 @@ module hz_refresh_seq
       .i_ba            (ba_r),
       .i_init_pre      (init_pre_r),
       .i_rfm_go        (rfm_go_r),
+      .i_rfm_release   (rfm_go),
       .i_ref_yield     (ref_yield || ref_drop),
       .i_slot_ref_owed (slot_ref_owed_r),
       .i_slot_ref_first(slot_ref_first_r),
@@ -224,6 +228,7 @@ module hz_refresh_seq
 
     // Timers
     rfm_timer_nxt      = (rfm_timer_r != '0) ? rfm_timer_r - 1'b1 : '0;
+    demand_timer_nxt   = (demand_timer_r != '0) ? demand_timer_r - 1'b1 : '0;
     ref_timer_nxt      = (ref_timer_r != '0) ? ref_timer_r - 1'b1 : '0;
     slot_timer_nxt     = (slot_timer_r != '0) ? slot_timer_r - 1'b1 : '0;
 
@@ -259,7 +264,8 @@ module hz_refresh_seq
     if (granted_rfm) begin
       rfm_timer_nxt = RULE_CYC_W'(unsigned'(MAINT_LATENCY - 1)) + nck_to_cycles(i_t_rfm);
       if (job_r == JOB_RFM) begin
-        rfm_owed_nxt = rfm_owed_r - 1'b1;
+        demand_timer_nxt = rfm_timer_nxt;
+        rfm_owed_nxt     = rfm_owed_r - 1'b1;
         if (rfm_owed_r == RFM_OWED_W'(1'b1)) begin
           rfm_go_nxt = 1'b0;
         end
@@ -531,6 +537,7 @@ module hz_refresh_seq
       rfm_owed_r       <= '0;
       rfm_go_r         <= 1'b0;
       rfm_timer_r      <= '0;
+      demand_timer_r   <= '0;
       ref_timer_r      <= '0;
       slot_rfm_owed_r  <= '0;
       slot_ref_owed_r  <= 1'b0;
@@ -549,6 +556,7 @@ module hz_refresh_seq
       rfm_owed_r       <= rfm_owed_nxt;
       rfm_go_r         <= rfm_go_nxt;
       rfm_timer_r      <= rfm_timer_nxt;
+      demand_timer_r   <= demand_timer_nxt;
       ref_timer_r      <= ref_timer_nxt;
       slot_rfm_owed_r  <= slot_rfm_owed_nxt;
       slot_ref_owed_r  <= slot_ref_owed_nxt;
@@ -564,6 +572,7 @@ module hz_refresh_seq
   assign o_col_block = col_block_r;
   assign o_bank_block = bank_block_r;
   assign o_rfm_busy = (rfm_owed_r != '0) || (rfm_timer_r != '0);
+  assign o_rfm_demand_busy = (rfm_owed_r != '0) || (demand_timer_r != '0);
   assign o_rfm_owed = (rfm_owed_r != '0);
   assign o_rfm_arm = rfm_arm;
   assign o_ready = (state_r != SEQ_QUIET) && (job_r != JOB_INIT);

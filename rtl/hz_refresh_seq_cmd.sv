@@ -15,6 +15,7 @@ module hz_refresh_seq_cmd
     input logic     [BA_W-1:0] i_ba,
     input logic                i_init_pre,
     input logic                i_rfm_go,
+    input logic                i_rfm_release,
     input logic                i_ref_yield,
 
     // Scheduled commands, owed and new
@@ -101,11 +102,15 @@ module hz_refresh_seq_cmd
           end
         end
         // The PREA waits for its fixed point before the slot, so that its
-        // cycle depends on the grid and not on the rank's last commands
+        // cycle depends on the grid and not on the rank's last commands.
+        // Released demand RFMs go first. The job turns into the RFM job in
+        // the same cycle and requests nothing.
         JOB_SLOT: begin
           req.prio = CLASS_SLOT;
           req.grid = 1'b1;
-          if (slot_head_ref && i_rdy_refab) begin
+          if (i_rfm_release) begin
+            req.valid = 1'b0;
+          end else if (slot_head_ref && i_rdy_refab) begin
             req.valid = 1'b1;
             req.cmd   = CMD_REFAB;
           end else if (slot_head_rfm && i_rdy_rfmab) begin

@@ -63,6 +63,7 @@ module tb_hz_prac;
       .i_issued1            (issued1),
       .i_interval_start     (interval_start),
       .i_rfm_busy           (rfm_busy),
+      .i_rfm_demand_busy    (rfm_busy),
       .o_act_stop           (act_stop),
       .o_rfm_req            (rfm_req),
       .o_prd_quiet          (prd_quiet),

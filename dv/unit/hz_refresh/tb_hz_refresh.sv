@@ -40,6 +40,7 @@ module tb_hz_refresh;
   logic        [            NUM_RANKS-1:0] col_block;
   logic        [            NUM_BANKS-1:0] bank_block;
   logic        [            NUM_RANKS-1:0] rfm_busy;
+  logic        [            NUM_RANKS-1:0] rfm_demand_busy;
   logic                                    interval_start;
   logic                                    prd_late;
 
@@ -66,26 +67,27 @@ module tb_hz_refresh;
   always #(CLK_PERIOD / 2) clk = ~clk;
 
   hz_refresh u_refresh (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_ctrl          (ctrl),
-      .i_timing        (timing),
-      .i_issued0       (issued0),
-      .i_issued1       (issued1),
-      .i_rank_ready    (rank_ready),
-      .i_bank_open     (bank_open),
-      .i_rank_pending  (rank_pending),
-      .i_rfm_req       (rfm_req | tb_rfm_req),
-      .i_prd_quiet     (prd_quiet),
-      .i_prd_slot      (prd_slot),
-      .o_maint_reserve (maint_reserve),
-      .o_maint_cmd     (maint_cmd),
-      .o_act_block     (act_block),
-      .o_col_block     (col_block),
-      .o_bank_block    (bank_block),
-      .o_rfm_busy      (rfm_busy),
-      .o_interval_start(interval_start),
-      .o_prd_late      (prd_late)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_ctrl           (ctrl),
+      .i_timing         (timing),
+      .i_issued0        (issued0),
+      .i_issued1        (issued1),
+      .i_rank_ready     (rank_ready),
+      .i_bank_open      (bank_open),
+      .i_rank_pending   (rank_pending),
+      .i_rfm_req        (rfm_req | tb_rfm_req),
+      .i_prd_quiet      (prd_quiet),
+      .i_prd_slot       (prd_slot),
+      .o_maint_reserve  (maint_reserve),
+      .o_maint_cmd      (maint_cmd),
+      .o_act_block      (act_block),
+      .o_col_block      (col_block),
+      .o_bank_block     (bank_block),
+      .o_rfm_busy       (rfm_busy),
+      .o_rfm_demand_busy(rfm_demand_busy),
+      .o_interval_start (interval_start),
+      .o_prd_late       (prd_late)
   );
 
   hz_prac u_prac (
@@ -98,6 +100,7 @@ module tb_hz_refresh;
       .i_issued1            (issued1),
       .i_interval_start     (interval_start),
       .i_rfm_busy           (rfm_busy),
+      .i_rfm_demand_busy    (rfm_demand_busy),
       .o_act_stop           (act_stop),
       .o_rfm_req            (rfm_req),
       .o_prd_quiet          (prd_quiet),
@@ -145,8 +148,11 @@ module tb_hz_refresh;
   bit probe_on;  // ACTs placed around the quiet-window activation stop of rank 0
   bit probe_pair;  // a second probe ACT of another domain one cycle after the first
   int cap_flips;  // mode changes at the interval boundaries from the second one on
-  int switch_mode;  // 1 demand to periodic with an episode in force, 2 periodic to demand
+  int switch_mode;  // 1 demand to periodic with an episode in force, 2 periodic to demand,
+                    // 3 as 1 with the episode's end checked
   int late_allowed;  // scheduled commands that may issue late
+  int switch_lead;  // ALERT_n falls this many cycles before the switch boundary
+  int alert_low;  // cycles ALERT_n stays low, or 0 for release by the source rank's RFMs
 
   // ===========================================================================
   // Bank model at nCK precision
@@ -417,6 +423,12 @@ module tb_hz_refresh;
   int                     late_used;
   longint                 inject_at;
 
+  // Episode end after a switch to periodic mode
+  longint                 episode_done     [NUM_RANKS];
+  longint                 end_expected;
+  int                     end_checks;
+  int                     acts_after_end;
+
   // Stub pipeline
   slot_t                  plan_row1;
   slot_t                  plan_col1;
@@ -595,6 +607,7 @@ module tb_hz_refresh;
           fail($sformatf("ACT of domain %0d on rank 0 %0d cycles after the stop", probe_dom[1],
                          cycle - probe_stop));
       end
+      if (s.cmd == CMD_ACT && end_expected >= 0 && cycle > end_expected + 1) acts_after_end++;
       if (s.cmd == CMD_ACT) begin
         int b;
         b = int'(slot_bank(s));
@@ -686,7 +699,10 @@ module tb_hz_refresh;
         rfm_total[r]++;
         last_rfm_before[r] = last_rfm[r];
         last_rfm[r] = cycle;
-        if (owed[r] > 0) owed[r]--;
+        if (owed[r] > 0) begin
+          owed[r]--;
+          if (owed[r] == 0) episode_done[r] = cycle;
+        end
         if (fall_cycle >= 0 && first_rfm[r] < 0) begin
           longint limit;
           first_rfm[r]   = cycle;
@@ -1032,8 +1048,25 @@ module tb_hz_refresh;
 
       // Mode changes with an episode in force
       tb_rfm_req <= '0;
-      if (switch_mode == 1 && ticks == periodic_at_tick - 1 && next_tick - cycle == 20 && !ep_live) begin
+      if ((switch_mode == 1 || switch_mode == 3) && ticks == periodic_at_tick - 1 &&
+          next_tick - cycle == switch_lead && !ep_live) begin
         drop_alert(0, 1'b1);
+        if (alert_low > 0) release_at = fall_cycle + alert_low;
+      end
+
+      // The episode in force at the switch ends S + N + 1 cycles after its
+      // last RFMab, whatever the grid issues, and activations resume
+      if (switch_mode == 3 && fall_cycle >= 0 && owed[0] == 0 && owed[1] == 0 &&
+          end_expected < 0) begin
+        end_expected = max2(episode_done[0], episode_done[1]) + cyc_of(int'(timing.t_rfm)) +
+            ctrl.abo_settle + 1;
+      end
+      if (end_expected >= 0 && (cycle == end_expected || cycle == end_expected + 1)) begin
+        end_checks++;
+        if (act_stop != (cycle == end_expected) || episode_active != (cycle == end_expected)) begin
+          fail($sformatf("act_stop %0b and episode_active %0b in cycle %0d, end check in %0d",
+                         act_stop, episode_active, cycle, end_expected));
+        end
       end
       if (switch_mode == 2 && inject_at >= 0 && (cycle == inject_at || cycle == inject_at + 1)) begin
         tb_rfm_req <= '1;
@@ -1166,6 +1199,8 @@ module tb_hz_refresh;
     cap_flips          = 0;
     switch_mode        = 0;
     late_allowed       = 0;
+    switch_lead        = 20;
+    alert_low          = 0;
 
     case (test_name)
       "t_reset_quiet": begin
@@ -1399,6 +1434,17 @@ module tb_hz_refresh;
         ctrl.prd_period  = 16'd1380;
         run_cycles       = 20000;
       end
+      "t_switch_end": begin
+        periodic_at_tick = 4;
+        switch_mode      = 3;
+        switch_lead      = 60;
+        alert_low        = 29;
+        needed           = 1 << 20;
+        ctrl.prd_act_cap = 8'd0;
+        ctrl.rfm_count   = (seed % 2) ? RFM_CNT_4 : RFM_CNT_1;
+        ctrl.abo_settle  = (seed % 2) ? 8'd8 : 8'd255;
+        run_cycles       = 12000;
+      end
       "t_switch_demand": begin
         ctrl.periodic    = 1'b1;
         periodic_at_tick = 4;
@@ -1470,6 +1516,9 @@ module tb_hz_refresh;
     prea_checked     = 0;
     late_used        = 0;
     inject_at        = -1;
+    end_expected     = -1;
+    end_checks       = 0;
+    acts_after_end   = 0;
     tb_rfm_req       = '0;
     for (int b = 0; b < NUM_BANKS; b++) cap_count[b] = 0;
     followon_from = 0;
@@ -1496,6 +1545,7 @@ module tb_hz_refresh;
       first_rfm[r]       = -1;
       forced_end[r]      = -1;
       followon_seen[r]   = 0;
+      episode_done[r]    = -1;
     end
     plan_row1       = '0;
     plan_col1       = '0;
@@ -1635,6 +1685,10 @@ module tb_hz_refresh;
       fail($sformatf("%0d switches to periodic mode carried a count at the cap, %0d ACTs over the cap in demand mode",
                      cap_carried, cap_demand_over));
     end
+    if (switch_mode == 3 && (end_checks != 2 || acts_after_end == 0)) begin
+      fail($sformatf("episode end checked in %0d cycles, %0d ACTs after it", end_checks,
+                     acts_after_end));
+    end
     if (switch_mode == 1 && late_used != 1)
       fail($sformatf("%0d late slots, expected 1", late_used));
     if (switch_mode == 2 && (episodes_checked != 1 || first_rfm[0] < 0 || first_rfm[1] < 0)) begin
@@ -1679,6 +1733,9 @@ module tb_hz_refresh;
           forced_waste,
           hold_longest
       );
+    if (switch_mode == 3)
+      $display("INFO %s: episode end check in %0d, %0d ACTs after it", test_name, end_expected,
+               acts_after_end);
     if (switch_mode != 0)
       $display(
           "INFO %s: first RFM %0d / %0d cycles after ALERT, %0d late slots",
