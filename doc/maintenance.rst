@@ -97,9 +97,13 @@ and no debt starts a refresh (section 6.1).
 
 The two ranks are never inside a refresh at the same time. A rank may start a
 refresh only when the other rank is in no refresh job and its tRFC1 or tRFCsb
-window, counted from the other rank's REF decision, has ended. When both ranks
-may start in the same cycle, a rank with a forced claim (section 2.2) goes
-first, then an urgent rank, otherwise the ranks alternate.
+window, counted from the other rank's REF decision, has ended. A rank may start
+inside its own window, and readiness then holds its REF until the window ends.
+A tRFC1 or tRFCsb of 0 leaves no window. When both ranks want to start in the
+same cycle, a rank with a forced claim (section 2.2) goes first, then an urgent
+rank, otherwise the ranks alternate. This order is taken before the window of
+the other rank is checked, so the rank that goes first waits for that window,
+and the other rank starts nothing in the meantime.
 
 Below the postponement limit an RFM always wins over a refresh that has not
 issued. A refresh job whose REF has not been decided is abandoned as soon as an

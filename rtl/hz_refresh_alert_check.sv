@@ -57,7 +57,7 @@ module hz_refresh_alert_check
     if (!i_rst_n) begin
       ref_busy_r <= '0;
     end else if (bus_ref) begin
-      ref_busy_r <= ref_cycles - 1'b1;
+      ref_busy_r <= (ref_cycles != '0) ? ref_cycles - 1'b1 : '0;
     end else if (ref_busy_r != '0) begin
       ref_busy_r <= ref_busy_r - 1'b1;
     end
@@ -70,7 +70,7 @@ module hz_refresh_alert_check
     if (!i_rst_n) begin
       rfm_busy_r <= '0;
     end else if (bus_rfm) begin
-      rfm_busy_r <= i_rfm_cycles - 1'b1;
+      rfm_busy_r <= (i_rfm_cycles != '0) ? i_rfm_cycles - 1'b1 : '0;
     end else if (rfm_busy_r != '0) begin
       rfm_busy_r <= rfm_busy_r - 1'b1;
     end

@@ -160,8 +160,7 @@ module hz_refresh_policy
                           ((debt_r[r] == postpone_limit) && (postpone_cap != '0) &&
                            near_tick2_r));
     assign ref_force[r] = force_r[r] || claim[r];
-    assign candidate[r] = want[r] && i_seq_idle[r] && !i_seq_in_refresh[NUM_RANKS-1-r] &&
-                          !force_r[NUM_RANKS-1-r] &&
+    assign candidate[r] = want[r] && i_seq_idle[r] && !force_r[NUM_RANKS-1-r] &&
                           (ref_force[r] || (!i_rfm_req[r] && (i_seq_rfm_busy == '0) &&
                                             (abo_hold_r == '0) && !i_rank_deferred[r]));
 
@@ -230,22 +229,26 @@ module hz_refresh_policy
     end
   end
 
-  // One rank starts a refresh at a time, forced first, urgent next, then alternating
+  // One rank starts a refresh at a time, forced first, urgent next, then
+  // alternating. The order is taken before the other rank's tRFC window is
+  // checked, because a rank inside its own window is a candidate and would
+  // otherwise start again and again while the other rank waits for it.
+  logic [NUM_RANKS-1:0] first;
+
   always_comb begin
-    ref_start = '0;
+    first = candidate;
     if (candidate[0] && candidate[1]) begin
       if (ref_force[0] != ref_force[1]) begin
-        ref_start[0] = ref_force[0];
-        ref_start[1] = ref_force[1];
+        first = ref_force;
       end else if (urgent[0] != urgent[1]) begin
-        ref_start[0] = urgent[0];
-        ref_start[1] = urgent[1];
+        first = urgent;
       end else begin
-        ref_start[0] = !ref_turn_r;
-        ref_start[1] = ref_turn_r;
+        first[0] = !ref_turn_r;
+        first[1] = ref_turn_r;
       end
-    end else begin
-      ref_start = candidate;
+    end
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      ref_start[r] = first[r] && !i_seq_in_refresh[NUM_RANKS-1-r];
     end
   end
 

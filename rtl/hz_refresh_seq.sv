@@ -199,16 +199,18 @@ module hz_refresh_seq
   // ===========================================================================
   // Sequence
   // ===========================================================================
-  logic granted;
-  logic granted_ref;
-  logic granted_rfm;
-  logic granted_slot;
+  logic                  granted;
+  logic                  granted_ref;
+  logic                  granted_rfm;
+  logic                  granted_slot;
+  logic [RULE_CYC_W-1:0] ref_window;
 
   assign granted = i_grant && req.valid;
   assign granted_ref = granted && ((req.cmd == CMD_REFAB) || (req.cmd == CMD_REFSB));
   assign granted_rfm = granted && (req.cmd == CMD_RFMAB);
   assign granted_slot = granted && (job_r == JOB_SLOT) &&
                         ((req.cmd == CMD_REFAB) || (req.cmd == CMD_RFMAB));
+  assign ref_window = nck_to_cycles((req.cmd == CMD_REFSB) ? i_t_rfcsb : i_t_rfc1);
 
   always_comb begin
     state_nxt          = state_r;
@@ -271,9 +273,9 @@ module hz_refresh_seq
         end
       end
     end
+    // A zero tRFC1 or tRFCsb leaves no window
     if (granted_ref) begin
-      ref_timer_nxt = (req.cmd == CMD_REFSB) ? nck_to_cycles(i_t_rfcsb) - 1'b1 :
-          nck_to_cycles(i_t_rfc1) - 1'b1;
+      ref_timer_nxt = (ref_window != '0) ? ref_window - 1'b1 : '0;
     end
     if (granted_slot) begin
       slot_timer_nxt = RULE_CYC_W'(unsigned'(MAINT_LATENCY - 1)) +

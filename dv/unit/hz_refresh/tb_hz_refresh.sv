@@ -153,6 +153,7 @@ module tb_hz_refresh;
   int late_allowed;  // scheduled commands that may issue late
   int switch_lead;  // ALERT_n falls this many cycles before the switch boundary
   int alert_low;  // cycles ALERT_n stays low, or 0 for release by the source rank's RFMs
+  bit order_check;  // no traffic: refresh starts follow forced, urgent, then alternating
 
   // ===========================================================================
   // Bank model at nCK precision
@@ -423,11 +424,14 @@ module tb_hz_refresh;
   int                     late_used;
   longint                 inject_at;
 
-  // Episode end after a switch to periodic mode
+  // Episode end after a switch to periodic mode, and refresh start order
   longint                 episode_done     [NUM_RANKS];
   longint                 end_expected;
   int                     end_checks;
   int                     acts_after_end;
+  longint                 tick_at;
+  int                     last_start;
+  int                     order_checks;
 
   // Stub pipeline
   slot_t                  plan_row1;
@@ -827,6 +831,31 @@ module tb_hz_refresh;
         (next_tick - cycle + timing.t_refi <= force_window() + 2);
   endfunction
 
+  // A refresh job started on rank r, decided in the cycle before. When the
+  // other rank wanted one as well, a forced claim goes first, then an urgent
+  // rank, otherwise the ranks alternate. Without traffic or ALERTs every rank
+  // that wants a refresh may start one once the other rank's window is over.
+  task automatic check_order(int r);
+    int o;
+    bit urgent_r;
+    bit urgent_o;
+    o        = 1 - r;
+    urgent_r = catchup[r] || debt[r] >= ((ctrl.ref_postpone == 0) ? 1 : int'(ctrl.ref_postpone));
+    urgent_o = catchup[o] || debt[o] >= ((ctrl.ref_postpone == 0) ? 1 : int'(ctrl.ref_postpone));
+    if (debt_live && cycle > tick_at + 2 && !forced_ok(r) &&
+        (urgent_o || debt[o] > -int'(ctrl.ref_pullin))) begin
+      order_checks++;
+      if (urgent_o && !urgent_r) begin
+        fail($sformatf("rank %0d (debt %0d) started a refresh ahead of urgent rank %0d (debt %0d)",
+                       r, debt[r], o, debt[o]));
+      end else if (urgent_o == urgent_r && last_start == r) begin
+        fail($sformatf("rank %0d (debt %0d) started a second refresh while rank %0d (debt %0d) waited",
+                       r, debt[r], o, debt[o]));
+      end
+    end
+    last_start = r;
+  endtask
+
   // Episode end in the model: last tRFM over on both ranks plus the settle time
   function automatic longint rfm_idle_cycle();
     longint e;
@@ -963,6 +992,16 @@ module tb_hz_refresh;
       plan_col1 = col2;
 
       compute_ready(cycle + 1);
+      // A job starts with the rank's activation block alone. The block that
+      // a REFsb raises for tRREFD comes with its bank-set block.
+      if (order_check && !ctrl.periodic) begin
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          if (act_block[r] && !act_block_prev[r] &&
+              bank_block[r*BANKS_PER_RANK+:BANKS_PER_RANK] == '0) begin
+            check_order(r);
+          end
+        end
+      end
       act_block_prev  = act_block;
       col_block_prev  = col_block;
       bank_block_prev = bank_block;
@@ -983,6 +1022,7 @@ module tb_hz_refresh;
       if (enable_cycle >= 0 && cycle == next_tick) begin
         next_tick += timing.t_refi;
         ticks++;
+        tick_at = cycle;
         if (ticks == periodic_at_tick) switch_req = 1'b1;
         if (cap_flips > 0 && ticks >= 2 && ticks < 2 + cap_flips) switch_req = 1'b1;
         if (debt_live) begin
@@ -1201,6 +1241,7 @@ module tb_hz_refresh;
     late_allowed       = 0;
     switch_lead        = 20;
     alert_low          = 0;
+    order_check        = 1'b0;
 
     case (test_name)
       "t_reset_quiet": begin
@@ -1445,6 +1486,40 @@ module tb_hz_refresh;
         ctrl.abo_settle  = (seed % 2) ? 8'd8 : 8'd255;
         run_cycles       = 12000;
       end
+      "t_ref_order": begin
+        traffic_on[0] = 1'b0;
+        traffic_on[1] = 1'b0;
+        order_check   = 1'b1;
+        ref_enable_at = 40;
+        timing.t_refi = 16'($urandom_range(320, 450));
+      end
+      "t_ref_catchup": begin
+        traffic_on[0]     = 1'b0;
+        traffic_on[1]     = 1'b0;
+        order_check       = 1'b1;
+        ref_enable_at     = 40;
+        ctrl.ref_postpone = (seed % 2) ? 3'd3 : 3'd2;
+        ctrl.ref_pullin   = (seed % 2) ? 3'd4 : 3'd2;
+        timing.t_refi     = 16'd5000;
+        run_cycles        = 40000;
+      end
+      "t_ref_zero_rfc": begin
+        traffic_on[0] = 1'b0;
+        traffic_on[1] = 1'b0;
+        order_check   = 1'b1;
+        ref_enable_at = 40;
+        timing.t_rfc1 = 11'd0;
+        timing.t_refi = (seed % 2) ? 16'd1000 : 16'd700;
+      end
+      "t_ref_zero_rfc_sb": begin
+        traffic_on[0]      = 1'b0;
+        traffic_on[1]      = 1'b0;
+        order_check        = 1'b1;
+        ref_enable_at      = 40;
+        ctrl.ref_same_bank = 1'b1;
+        timing.t_rfcsb     = 11'd0;
+        timing.t_refi      = (seed % 2) ? 16'd1000 : 16'd700;
+      end
       "t_switch_demand": begin
         ctrl.periodic    = 1'b1;
         periodic_at_tick = 4;
@@ -1519,6 +1594,9 @@ module tb_hz_refresh;
     end_expected     = -1;
     end_checks       = 0;
     acts_after_end   = 0;
+    tick_at          = -100;
+    last_start       = -1;
+    order_checks     = 0;
     tb_rfm_req       = '0;
     for (int b = 0; b < NUM_BANKS; b++) cap_count[b] = 0;
     followon_from = 0;
@@ -1689,6 +1767,7 @@ module tb_hz_refresh;
       fail($sformatf("episode end checked in %0d cycles, %0d ACTs after it", end_checks,
                      acts_after_end));
     end
+    if (order_check && order_checks < 6) fail($sformatf("only %0d refresh starts ordered", order_checks));
     if (switch_mode == 1 && late_used != 1)
       fail($sformatf("%0d late slots, expected 1", late_used));
     if (switch_mode == 2 && (episodes_checked != 1 || first_rfm[0] < 0 || first_rfm[1] < 0)) begin
@@ -1736,6 +1815,7 @@ module tb_hz_refresh;
     if (switch_mode == 3)
       $display("INFO %s: episode end check in %0d, %0d ACTs after it", test_name, end_expected,
                acts_after_end);
+    if (order_check) $display("INFO %s: %0d refresh starts ordered", test_name, order_checks);
     if (switch_mode != 0)
       $display(
           "INFO %s: first RFM %0d / %0d cycles after ALERT, %0d late slots",
