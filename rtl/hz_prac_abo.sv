@@ -272,11 +272,30 @@ module hz_prac_abo
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                    mon_active_r |-> (int'(mon_count_r) <= ALERT_BOUND));
 
-  // Requests come in pairs: arm at the start, drain when activations stop
+  // Requests come in pairs: arm at the start, drain max(B, 2) - 1 cycles
+  // later, B being what is left of the stop bound at the arm
+  logic              pair_open_r;
+  logic [STOP_W-1:0] pair_left_r;
+  logic              arm_request;
+
+  assign arm_request = request_r && (state_r == EP_STOP) && !drain_sent_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair_open_r <= 1'b0;
+      pair_left_r <= '0;
+    end else if (arm_request) begin
+      pair_open_r <= 1'b1;
+      pair_left_r <= (stop_count_r < STOP_W'(2'd2)) ? STOP_W'(1'b1) : stop_count_r - 1'b1;
+    end else if (pair_open_r) begin
+      pair_open_r <= !request_r;
+      pair_left_r <= pair_left_r - 1'b1;
+    end
+  end
+
   a_request_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                    (request_r && (state_r == EP_STOP) && !drain_sent_r)
-                                    |-> ##[1:STOP_BOUND_MAX+2] request_r);
+                                    pair_open_r |-> (request_r == (pair_left_r == STOP_W'(1'b1))));
   a_stop_in_episode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_act_stop |-> o_episode_active);
   // A periodic hold never outlives periodic mode

@@ -1280,6 +1280,11 @@ module tb_hz_prac;
         ctrl.stop_bound = (seed % 2) ? 6'd16 : 6'd0;
         end_cycle       = 1500;
       end
+      "t_evt_long_stop": begin
+        mode            = 7;
+        ctrl.stop_bound = (seed % 2) ? 6'd63 : 6'd38;
+        end_cycle       = 1500;
+      end
       default: begin
         $display("FAIL %s unknown test", test_name);
         $finish;
