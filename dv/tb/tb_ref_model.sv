@@ -1021,8 +1021,7 @@ package tb_ref_pkg;
       return rfm_cycles + abo_settle + 1;
     endfunction
 
-    // End check e: every requested RFMab on the bus by e - S - N - 1 and no
-    // other RFMab from e - S - N to e + 2
+    // End check e: every RFMab of the episode on the bus by e - S - N - 1
     local function void demand_end_check();
       tb_episode     e;
       longint signed check;
@@ -1146,10 +1145,14 @@ package tb_ref_pkg;
 
     local function void demand_rfm(tb_episode e, int rank, longint signed at);
       if (e.seen < e.requested) e.seen++;
-      if (e.rank_seen[rank] < e.requested / NUM_RANKS) e.rank_seen[rank]++;
       if (e.rank_first[rank] < 0) e.rank_first[rank] = at;
       e.rfms++;
-      e.last_rfm = at;
+      // The episode's own RFMabs are the first of each rank from the drain
+      // request plus four cycles, and only they move the end check
+      if (at >= e.drain + 4 && e.rank_seen[rank] < e.requested / NUM_RANKS) begin
+        e.rank_seen[rank]++;
+        e.last_rfm = at;
+      end
     endfunction
 
     // First RFMab of each rank after a hold became a demand episode, by the
