@@ -13,6 +13,7 @@ module hz_prac_abo
     input logic [   STOP_W-1:0] i_stop_bound,
     input logic [ SETTLE_W-1:0] i_settle,
     input logic [NUM_RANKS-1:0] i_rfm_busy,
+    input logic [NUM_RANKS-1:0] i_rfm_demand_busy,
     input logic                 i_rfm_on_bus,
 
     output logic                 o_act_stop,
@@ -110,15 +111,17 @@ module hz_prac_abo
         end
       end
 
+      // Only the episode's own RFMs count. The scheduled RFMs of the periodic
+      // grid follow each other closely enough to hold the engine here forever.
       EP_SERVE: begin
-        if (i_rfm_busy == '0) begin
+        if (i_rfm_demand_busy == '0) begin
           state_nxt        = EP_SETTLE;
           settle_count_nxt = i_settle;
         end
       end
 
       EP_SETTLE: begin
-        if (i_rfm_busy != '0) begin
+        if (i_rfm_demand_busy != '0) begin
           state_nxt = EP_SERVE;
         end else if (settle_count_r != '0) begin
           settle_count_nxt = settle_count_r - 1'b1;
@@ -269,11 +272,30 @@ module hz_prac_abo
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                    mon_active_r |-> (int'(mon_count_r) <= ALERT_BOUND));
 
-  // Requests come in pairs: arm at the start, drain when activations stop
+  // Requests come in pairs: arm at the start, drain max(B, 2) - 1 cycles
+  // later, B being what is left of the stop bound at the arm
+  logic              pair_open_r;
+  logic [STOP_W-1:0] pair_left_r;
+  logic              arm_request;
+
+  assign arm_request = request_r && (state_r == EP_STOP) && !drain_sent_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair_open_r <= 1'b0;
+      pair_left_r <= '0;
+    end else if (arm_request) begin
+      pair_open_r <= 1'b1;
+      pair_left_r <= (stop_count_r < STOP_W'(2'd2)) ? STOP_W'(1'b1) : stop_count_r - 1'b1;
+    end else if (pair_open_r) begin
+      pair_open_r <= !request_r;
+      pair_left_r <= pair_left_r - 1'b1;
+    end
+  end
+
   a_request_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                    (request_r && (state_r == EP_STOP) && !drain_sent_r)
-                                    |-> ##[1:STOP_BOUND_MAX+2] request_r);
+                                    pair_open_r |-> (request_r == (pair_left_r == STOP_W'(1'b1))));
   a_stop_in_episode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_act_stop |-> o_episode_active);
   // A periodic hold never outlives periodic mode

@@ -63,6 +63,7 @@ module tb_hz_prac;
       .i_issued1            (issued1),
       .i_interval_start     (interval_start),
       .i_rfm_busy           (rfm_busy),
+      .i_rfm_demand_busy    (rfm_busy),
       .o_act_stop           (act_stop),
       .o_rfm_req            (rfm_req),
       .o_prd_quiet          (prd_quiet),
@@ -1277,6 +1278,11 @@ module tb_hz_prac;
       "t_evt_timing": begin
         mode            = 7;
         ctrl.stop_bound = (seed % 2) ? 6'd16 : 6'd0;
+        end_cycle       = 1500;
+      end
+      "t_evt_long_stop": begin
+        mode            = 7;
+        ctrl.stop_bound = (seed % 2) ? 6'd63 : 6'd38;
         end_cycle       = 1500;
       end
       default: begin
