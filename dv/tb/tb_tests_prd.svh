@@ -239,17 +239,25 @@ class prd_tests;
     clocks(2);
   endtask
 
-  // End check of a demand episode whose first RFMab is in cycle first: each
-  // RFMab up to two cycles past the end check moves it
-  function longint signed end_check(longint signed first);
-    longint signed e;
-    e = first + t_rfm() + 8 + 1;
+  // End check of a demand episode whose own RFMabs are the first maint_rfms of
+  // each rank from cycle from on. No other RFMab moves it.
+  function longint signed end_check(longint signed from);
+    longint signed last;
+    int            seen[NUM_RANKS];
+    last = -1;
+    seen = '{default: 0};
     foreach (maint_cmds[i]) begin
-      if (maint_cmds[i].cmd != CMD_RFMAB || maint_cmds[i].cycle <= first) continue;
-      if (maint_cmds[i].cycle > e + 2) break;
-      e = maint_cmds[i].cycle + t_rfm() + 8 + 1;
+      if (maint_cmds[i].cmd != CMD_RFMAB || maint_cmds[i].cycle < from) continue;
+      if (seen[maint_cmds[i].rank] >= maint_rfms) continue;
+      seen[maint_cmds[i].rank]++;
+      last = maint_cmds[i].cycle;
     end
-    return e;
+    return last + t_rfm() + 8 + 1;
+  endfunction
+
+  // First cycle of a demand episode's own RFMabs: its drain request plus four
+  function longint signed own_rfm_start(longint signed fall);
+    return fall + 2 + (stop_bound >= 2 ? stop_bound : 2) + 4;
   endfunction
 
   // The reference model compares every counter first. STALL summed over the
@@ -786,7 +794,7 @@ class prd_tests;
     csr_read(REG_STATUS, status);
     check(!status[STATUS_PRD_LATE], "STATUS.PRD_LATE set again after the late slot");
     hold_counters("demand episode across the switch",
-                  end_check(maint.maint_first(CMD_RFMAB, -1, fall)) - fall - 2 - stop_bound, 1);
+                  end_check(own_rfm_start(fall)) - fall - 2 - stop_bound, 1);
     void'(model_ok());
   endtask
 
