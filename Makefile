@@ -57,7 +57,7 @@ SLANG_WAIVERS := -Wno-unused-but-set-variable -Wno-unused-package-parameter -Wno
 ELAB_CHECKS = tee -q -o $(BUILD)/elab/latches.txt select -list t:\$$dlatch t:\$$adlatch \
               t:\$$dlatchsr t:\$$sr; tee -o $(BUILD)/elab/check.txt check -noinit
 
-.PHONY: all lint elab test test-unit test-top top-bin coverage model formal synth pnr mutants clean
+.PHONY: all lint elab test test-unit test-top top-bin test-top-small top-small-bin coverage model formal synth pnr mutants clean
 
 all: lint elab test
 
@@ -79,7 +79,7 @@ elab:
 test:
 	rm -rf $(BUILD)/results $(COV_DIR)
 	mkdir -p $(HZ_COV_DIR)
-	$(MAKE) --no-print-directory -k -j $(CORES) test-top test-unit; \
+	$(MAKE) --no-print-directory -k -j $(CORES) test-top test-top-small test-unit; \
 	python3 scripts/summary.py $(BUILD)/results
 
 test-unit: $(addprefix unit-,$(UNITS))
@@ -102,6 +102,18 @@ top-bin:
 	  --top-module tb_top -o tb_top > $(BUILD)/top/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/top/build.log; echo "FAIL top_build" > $(BUILD)/results/top.txt; exit 1; }
 	cp scripts/cov_run.sh $(BUILD)/top/obj/tb_top.run
+
+# The small build (HZ_REDUCED) runs the few tests of dv/tb/small_build.list.
+# It carries no coverage, so that make coverage reads the full-size build only.
+test-top-small: top-small-bin
+	LISTS=dv/tb/small_build.list bash dv/tb/run.sh $(BUILD)/top_small/obj/tb_top \
+	  $(BUILD)/results/top_small.txt
+
+top-small-bin:
+	mkdir -p $(BUILD)/top_small $(BUILD)/results
+	$(VERILATOR) $(VFLAGS) -j $(TOP_JOBS) +define+HZ_REDUCED -Mdir $(BUILD)/top_small/obj \
+	  -f $(RTL_F) -f dv/tb/tb.f --top-module tb_top -o tb_top > $(BUILD)/top_small/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/top_small/build.log; echo "FAIL top_small_build" > $(BUILD)/results/top_small.txt; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Coverage of the last make test run

@@ -11,8 +11,10 @@ logs=$(dirname "$binary")/../logs
 mkdir -p "$logs" "$(dirname "$result")"
 logs=$(readlink -f "$logs")
 
-# Test lists: one line per run, test name, seed and plusargs
-list=$(cat "$(dirname "$0")"/tests_*.list | grep -v '^#' | grep -E "^(${TESTS:-.*})( |$)")
+# Test lists: one line per run, test name, seed and plusargs. LISTS names
+# other list files, such as those of the small build.
+lists=${LISTS:-$(dirname "$0")/tests_*.list}
+list=$(cat $lists | grep -v '^#' | grep -E "^(${TESTS:-.*})( |$)")
 
 run_one() {
   local test=$1 seed=$2
