@@ -11,39 +11,39 @@ typedef struct {
   int            domain;
   longint signed presented;
   longint signed accepted;
-} lim_aw_t;
+} limits_aw_t;
 
-bit            lim_record = 1'b0;
-longint signed lim_aw_since = -1;
-lim_aw_t       lim_aws[$];
-longint signed lim_ar_cycle[NUM_IDS][$];
-int            lim_ar_domain[NUM_IDS][$];
-longint signed lim_worst_wait[NUM_DOMAINS];
-longint unsigned lim_reads_timed;
+bit              limits_record = 1'b0;
+longint signed   limits_aw_since = -1;
+limits_aw_t      limits_aws[$];
+longint signed   limits_ar_cycle[NUM_IDS][$];
+int              limits_ar_domain[NUM_IDS][$];
+longint signed   limits_worst_wait[NUM_DOMAINS];
+longint unsigned limits_reads_timed;
 
 always @(posedge clk) begin
-  if (lim_record && rst_n) begin
-    if (axi_awvalid && lim_aw_since < 0) lim_aw_since = cycle;
+  if (limits_record && rst_n) begin
+    if (axi_awvalid && limits_aw_since < 0) limits_aw_since = cycle;
     if (axi_awvalid && axi_awready) begin
-      lim_aw_t w;
+      limits_aw_t w;
       w.id        = int'(axi_awid);
       w.domain    = int'(axi_awuser);
-      w.presented = lim_aw_since;
+      w.presented = limits_aw_since;
       w.accepted  = cycle;
-      lim_aws.push_back(w);
-      lim_aw_since = -1;
+      limits_aws.push_back(w);
+      limits_aw_since = -1;
     end
     if (axi_arvalid && axi_arready) begin
-      lim_ar_cycle[axi_arid].push_back(cycle);
-      lim_ar_domain[axi_arid].push_back(int'(axi_aruser));
+      limits_ar_cycle[axi_arid].push_back(cycle);
+      limits_ar_domain[axi_arid].push_back(int'(axi_aruser));
     end
-    if (axi_rvalid && axi_rready && axi_rlast && lim_ar_cycle[axi_rid].size() != 0) begin
+    if (axi_rvalid && axi_rready && axi_rlast && limits_ar_cycle[axi_rid].size() != 0) begin
       longint signed wait_cycles;
       int            domain;
-      wait_cycles = cycle - lim_ar_cycle[axi_rid].pop_front();
-      domain      = lim_ar_domain[axi_rid].pop_front();
-      if (wait_cycles > lim_worst_wait[domain]) lim_worst_wait[domain] = wait_cycles;
-      lim_reads_timed++;
+      wait_cycles = cycle - limits_ar_cycle[axi_rid].pop_front();
+      domain      = limits_ar_domain[axi_rid].pop_front();
+      if (wait_cycles > limits_worst_wait[domain]) limits_worst_wait[domain] = wait_cycles;
+      limits_reads_timed++;
     end
   end
 end
@@ -120,7 +120,7 @@ class limits_tests;
   endfunction
 
   function int aw_index(int id, longint signed from);
-    foreach (lim_aws[i]) if (lim_aws[i].id == id && lim_aws[i].accepted >= from) return i;
+    foreach (limits_aws[i]) if (limits_aws[i].id == id && limits_aws[i].accepted >= from) return i;
     return -1;
   endfunction
 
@@ -360,10 +360,10 @@ class limits_tests;
     fabric.master[0].add(1, addr, beats, 6, BURST_INCR, id);
     while (aw_index(id, present - 2) < 0 && cycle < latest + 2000) @(posedge clk);
     index = aw_index(id, present - 2);
-    seen = (index < 0) ? -1 : lim_aws[index].accepted;
+    seen = (index < 0) ? -1 : limits_aws[index].accepted;
     if (index >= 0) begin
-      check(lim_aws[index].presented == present, $sformatf(
-            "%s: AW presented in cycle %0d, expected %0d", what, lim_aws[index].presented,
+      check(limits_aws[index].presented == present, $sformatf(
+            "%s: AW presented in cycle %0d, expected %0d", what, limits_aws[index].presented,
             present));
     end
     check(seen >= earliest && seen <= latest, $sformatf(
@@ -388,7 +388,7 @@ class limits_tests;
     power_on();
     csr_write(REG_PRD_ROT, 32'd1);
     dut_setup();
-    lim_record = 1'b1;
+    limits_record = 1'b1;
     start1 = period_start(1, 1);
 
     // 20 cycles before rank 1's first start, in the next period, and with room
@@ -453,9 +453,9 @@ class limits_tests;
     watchdog_limit = 700000;
     power_on();
     dut_setup();
-    foreach (lim_worst_wait[d]) lim_worst_wait[d] = 0;
-    lim_reads_timed = 0;
-    lim_record = 1'b1;
+    foreach (limits_worst_wait[d]) limits_worst_wait[d] = 0;
+    limits_reads_timed = 0;
+    limits_record = 1'b1;
     for (int d = 0; d < 4; d++) begin
       tb_traffic t;
       t = domain_traffic(d);
@@ -465,21 +465,21 @@ class limits_tests;
       fabric.master[d].gen_random(bursts, t);
     end
     wait_quiet(600000);
-    lim_record = 1'b0;
+    limits_record = 1'b0;
 
     worst = 0;
     for (int d = 0; d < 4; d++) begin
-      if (lim_worst_wait[d] > worst) worst = lim_worst_wait[d];
+      if (limits_worst_wait[d] > worst) worst = limits_worst_wait[d];
       // The port adds the split, the read data path and the R beats
-      check(lim_worst_wait[d] <= starve_bound(d) + 300, $sformatf(
+      check(limits_worst_wait[d] <= starve_bound(d) + 300, $sformatf(
             "domain %0d: longest AR to RLAST wait %0d cycles, bound %0d (Scheduler, 7.2) plus 300",
-            d, lim_worst_wait[d], starve_bound(d)));
+            d, limits_worst_wait[d], starve_bound(d)));
     end
     check(worst > 7301, $sformatf(
           "longest AR to RLAST wait %0d cycles, the run must pass 7301 to mean anything", worst));
     $display("limits_timing_max: %0d reads timed, longest AR to RLAST wait %0d %0d %0d %0d cycles, bound %0d",
-             lim_reads_timed, lim_worst_wait[0], lim_worst_wait[1], lim_worst_wait[2],
-             lim_worst_wait[3], starve_bound(0));
+             limits_reads_timed, limits_worst_wait[0], limits_worst_wait[1], limits_worst_wait[2],
+             limits_worst_wait[3], starve_bound(0));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -692,7 +692,7 @@ class limits_tests;
     csr_write(REG_PRD_ROT, 32'd2);
     csr_write(dom_reg(0, 'h10), 32'h0000_0004);
     dut_setup();
-    lim_record = 1'b1;
+    limits_record = 1'b1;
 
     // Rank 1 off phase in its period 1, rank 0 in phase in its period 0
     small_burst_case("rank 1 off phase", 1, 1, origin() + 400, period_start(1, 2) + 1,
