@@ -612,6 +612,16 @@ class limits_tests;
   // ---------------------------------------------------------------------------
   // small_dom_alias: registers of domains 8 to 15 in the small build
   // ---------------------------------------------------------------------------
+  function longint unsigned model_counter(int domain, int kind, longint signed setup);
+    case (kind)
+      CNT_ACT:   return model.cnt_act[domain].value(setup);
+      CNT_ALERT: return model.cnt_alert[domain].value(setup);
+      CNT_STALL: return model.stall_value(domain, setup);
+      CNT_RFM:   return model.cnt_rfm[domain].value(setup);
+      default:   return model.cnt_bytes[domain].value(setup);
+    endcase
+  endfunction
+
   task t_small_dom_alias();
     tb_rng           rng;
     logic     [31:0] data;
@@ -649,21 +659,24 @@ class limits_tests;
     dut_setup();
     for (int d = 0; d < 4; d++) fabric.master[d].gen_random(60, domain_traffic(d));
     wait_quiet();
+    // Queued writes can still activate after their B, so each read is
+    // compared with the model at its own setup cycle
+    clocks(2000);
     for (int d = 0; d < 8; d++) begin
       for (int kind = 0; kind < 5; kind++) begin
         counter_read(cnt_reg(d + 8, kind), alias_value, setup);
-        counter_read(cnt_reg(d, kind), value, setup);
-        check(alias_value == value, $sformatf(
-              "counter %0d of domain %0d read as %0d through domain %0d, expected %0d", kind, d,
-              alias_value, d + 8, value));
+        check(alias_value == model_counter(d, kind, setup), $sformatf(
+              "counter %0d of domain %0d read through domain %0d: expected %0d, seen %0d", kind,
+              d, d + 8, model_counter(d, kind, setup), alias_value));
       end
     end
     for (int d = 0; d < 4; d++) begin
       csr_write(cnt_reg(d + 8, CNT_BYTES), 32'hFFFF_FFFF);
       model.cnt_bytes[d].clear(apb_access_cycle);
       counter_read(cnt_reg(d, CNT_BYTES), value, setup);
-      check(value == 0, $sformatf("BYTES of domain %0d after a clear through domain %0d: %0d",
-                                  d, d + 8, value));
+      check(value == model.cnt_bytes[d].value(setup), $sformatf(
+            "BYTES of domain %0d after a clear through domain %0d: expected %0d, seen %0d", d,
+            d + 8, model.cnt_bytes[d].value(setup), value));
     end
   endtask
 
