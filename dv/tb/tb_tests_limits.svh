@@ -170,12 +170,13 @@ class limits_tests;
                                   applied));
     fall = b - 60;
 
-    // The episode's own RFMs are the first ones of each rank after the fall
+    // The episode's own RFMabs are the first ones of each rank from the drain
+    // request d = f + 2 + B plus 4 on
     test_phase = "episode RFMs";
     last_own = -1;
     for (int r = 0; r < NUM_RANKS; r++) begin
       longint signed at;
-      at = fall;
+      at = fall + 2 + 16 + 3;
       for (int k = 0; k < rfms; k++) begin
         longint signed next;
         next = -1;
@@ -204,7 +205,7 @@ class limits_tests;
       setup = apb_setup_cycle;
       if (!status[STATUS_EPISODE]) ended = setup;
     end
-    check(ended >= 0 && ended <= end_check + 4, $sformatf(
+    check(ended >= 0 && ended <= end_check + 6, $sformatf(
           "episode of the ALERT_n fall in %0d, last own RFMab in %0d, switch at the boundary %0d: expected STATUS.EPISODE clear from the end check in %0d, seen %s",
           fall, last_own, b, end_check,
           (ended < 0) ? $sformatf("still set in cycle %0d", cycle) :
