@@ -229,71 +229,112 @@ class limits_tests;
   // ---------------------------------------------------------------------------
   // limits_ref_order: start order of the two ranks' refreshes, no traffic
   // ---------------------------------------------------------------------------
-  // At every REF decision (bus cycle - 3) the debt of each rank is counted on
-  // the interval grid. A rank is urgent while its debt is at least P (1 for
+  // The start of a REFab is decided between the previous REF on the bus and
+  // three cycles before its own. Debts, counted on the interval grid, only
+  // rise in that span, so the order is judged at its first cycle and after
+  // each boundary in it, and a start is wrong only when it is wrong at every
+  // one of those points. A rank is urgent while its debt is at least P (1 for
   // P = 0), and from ENABLE until its debt first reaches zero. With no traffic
   // a rank wants to start while its debt is above -U.
+  int  order_postpone;
+  int  order_pullin;
+  int  order_done     [NUM_RANKS];
+  bit  order_catch_up [NUM_RANKS];
+  int  order_last_rank;
+  string order_text;
+
+  function int order_debt(int rank, longint signed at);
+    longint signed passed;
+    passed = (at - maint.maint_origin()) / longint'(cfg_timing.t_refi);
+    return order_postpone + int'(passed) - order_done[rank];
+  endfunction
+
+  function bit order_urgent(int rank, longint signed at);
+    return order_catch_up[rank] || order_debt(rank, at) >= ((order_postpone == 0) ? 1 :
+        order_postpone);
+  endfunction
+
+  // Whether a start of rank in cycle at breaks the order of section 2
+  function bit order_broken(int rank, longint signed at);
+    int other;
+    bit first;
+    other = 1 - rank;
+    if (order_debt(other, at) <= -order_pullin) return 0;
+    first = order_urgent(rank, at) && !order_urgent(other, at);
+    if (order_urgent(other, at) && !order_urgent(rank, at)) begin
+      order_text = $sformatf("rank %0d urgent with debt %0d, rank %0d not with %0d", other,
+                             order_debt(other, at), rank, order_debt(rank, at));
+      return 1;
+    end
+    if (order_last_rank == rank && !first) begin
+      order_text = $sformatf("rank %0d went last, debts %0d and %0d, urgent %0d and %0d", rank,
+                             order_debt(rank, at), order_debt(other, at), order_urgent(rank, at),
+                             order_urgent(other, at));
+      return 1;
+    end
+    return 0;
+  endfunction
+
   function void check_ref_order(longint signed from, longint signed last_cycle);
     longint signed origin_cycle;
     longint signed refi;
-    int            postpone;
-    int            pullin;
-    int            urgent_level;
-    int            done     [NUM_RANKS];
-    bit            catch_up [NUM_RANKS];
-    int            last_rank;
+    longint signed previous;
     int            checked;
 
-    origin_cycle = maint.maint_origin();
-    refi         = longint'(cfg_timing.t_refi);
-    postpone     = (maint_postpone > 4) ? 4 : maint_postpone;
-    pullin       = (maint_pullin > 4) ? 4 : maint_pullin;
-    urgent_level = (postpone == 0) ? 1 : postpone;
-    last_rank    = -1;
-    checked      = 0;
+    origin_cycle    = maint.maint_origin();
+    refi            = longint'(cfg_timing.t_refi);
+    order_postpone  = (maint_postpone > 4) ? 4 : maint_postpone;
+    order_pullin    = (maint_pullin > 4) ? 4 : maint_pullin;
+    order_last_rank = -1;
+    previous        = -1;
+    checked         = 0;
     for (int r = 0; r < NUM_RANKS; r++) begin
-      done[r]     = 0;
-      catch_up[r] = 1'b1;
+      order_done[r]     = 0;
+      order_catch_up[r] = 1'b1;
     end
 
     foreach (maint_cmds[i]) begin
       maint_cmd_t    c;
-      longint signed decide;
-      longint signed passed;
-      longint signed next_boundary_cycle;
-      int            debt   [NUM_RANKS];
-      bit            urgent [NUM_RANKS];
-      int            r;
-      int            o;
-      bit            near;
+      longint signed points[$];
+      longint signed first_point;
+      longint signed last_point;
+      bit            broken;
+      int            judged;
 
       c = maint_cmds[i];
       if (c.cycle < from || c.cmd != CMD_REFAB) continue;
       if (c.cycle > last_cycle) break;
-      r      = c.rank;
-      o      = 1 - r;
-      decide = c.cycle - 3;
-      passed = (decide - origin_cycle) / refi;
-      next_boundary_cycle = origin_cycle + (passed + 1) * refi;
-      near   = (decide - (origin_cycle + passed * refi) < 6) || (next_boundary_cycle - decide < 6);
-      for (int k = 0; k < NUM_RANKS; k++) begin
-        debt[k] = postpone + int'(passed) - done[k];
-        if (debt[k] <= 0) catch_up[k] = 1'b0;
-        urgent[k] = catch_up[k] || debt[k] >= urgent_level;
-      end
 
-      if (!near && !maint.maint_may_be_forced(r, c.cycle)) begin
-        checked++;
-        check(!(urgent[o] && !urgent[r]), $sformatf(
-              "REFab of rank %0d in cycle %0d with debt %0d: expected rank %0d first, urgent with debt %0d",
-              r, c.cycle, debt[r], o, debt[o]));
-        check(!(last_rank == r && debt[o] > -pullin && urgent[o] == urgent[r]), $sformatf(
-              "REFab of rank %0d in cycle %0d follows its own with debts %0d and %0d (urgent %0d and %0d): expected rank %0d in turn",
-              r, c.cycle, debt[r], debt[o], urgent[r], urgent[o], o));
+      // First cycle of the span, each boundary in it plus two, and its last cycle
+      last_point  = c.cycle - 3;
+      first_point = (previous < 0) ? last_point : previous + 1;
+      points.push_back(first_point);
+      for (longint signed k = (first_point - origin_cycle) / refi + 1;
+           origin_cycle + k * refi + 2 <= last_point; k++) begin
+        points.push_back(origin_cycle + k * refi + 2);
       end
-      done[r]++;
-      if (postpone + int'(passed) - done[r] <= 0) catch_up[r] = 1'b0;
-      last_rank = r;
+      points.push_back(last_point);
+
+      broken = !maint.maint_may_be_forced(c.rank, c.cycle);
+      judged = 0;
+      foreach (points[p]) begin
+        longint signed offset;
+        offset = (points[p] - origin_cycle) % refi;
+        if (offset < 3 || refi - offset < 3) continue;
+        judged++;
+        if (!order_broken(c.rank, points[p])) broken = 0;
+      end
+      if (judged == 0) broken = 0;
+      else checked++;
+      check(!broken, $sformatf("REFab of rank %0d in cycle %0d: expected rank %0d first (%s)",
+                               c.rank, c.cycle, 1 - c.rank, order_text));
+
+      order_done[c.rank]++;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (order_debt(r, c.cycle) <= 0) order_catch_up[r] = 1'b0;
+      end
+      order_last_rank = c.rank;
+      previous = c.cycle;
     end
     check(checked >= 8, $sformatf("only %0d REFab starts could be judged", checked));
     $display("refresh order: %0d REFab starts judged", checked);
