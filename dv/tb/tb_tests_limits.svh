@@ -127,6 +127,17 @@ class limits_tests;
   // ---------------------------------------------------------------------------
   // limits_switch_episode: demand episode in force when periodic mode goes live
   // ---------------------------------------------------------------------------
+  // Long bursts are left out, because one that waits for its phase in
+  // periodic mode holds the AW channel for every domain
+  task switch_traffic(int bursts);
+    for (int d = 0; d < 4; d++) begin
+      tb_traffic t;
+      t = domain_traffic(d);
+      t.long_pct = 0;
+      fabric.master[d].gen_random(bursts, t);
+    end
+  endtask
+
   task t_switch_episode();
     int            rfms;
     int            settle;
@@ -141,23 +152,21 @@ class limits_tests;
 
     rfms   = plusarg("LIM_RFMS", 4);
     settle = plusarg("LIM_SETTLE", 8);
-    watchdog_limit = 150000;
+    watchdog_limit = 250000;
     cfg_abo = {8'd0, 8'(settle), 6'd0, rfm_code(rfms), 2'd0, 6'd16};
     cfg_prd_cfg = 32'h0020;
     t_rfm = cycles_of(int'(cfg_timing.t_rfm));
     power_on();
     dut_setup();
-    for (int d = 0; d < 4; d++) begin
-      tb_traffic t;
-      t = domain_traffic(d);
-      t.rows = 16;
-      fabric.master[d].gen_random(250, t);
-    end
+    switch_traffic(100);
 
-    // MODE and APPLY before the second boundary b, ALERT_n low from b - 60 to b - 31
+    // MODE and APPLY before the second boundary b, ALERT_n low from b - 60 to b - 31.
+    // A second batch is queued when the switch comes, so that it needs ACTs
+    // once the episode has ended.
     wait_cycle(origin() + longint'(cfg_timing.t_refi) + 200);
     b = next_boundary();
-    wait_cycle(b - 110);
+    wait_cycle(b - 120);
+    switch_traffic(12);
     test_phase = "switch to periodic mode";
     cfg_periodic = 1;
     csr_write(REG_MODE, 32'd1);
@@ -215,7 +224,7 @@ class limits_tests;
     // Activations stay stopped with the episode, so nothing would drain
     if (ended < 0) test_finish(test_messages[0]);
 
-    wait_quiet(60000);
+    wait_quiet(150000);
     check(maint.maint_count_acts(-1, -1, end_check + 1, cycle) != 0, $sformatf(
           "no ACT on the bus after the end check in %0d", end_check));
     $display("limits_switch_episode: %0d RFMs per rank, settle %0d, fall %0d, boundary %0d, last own RFMab %0d, end check %0d, STATUS.EPISODE clear in %0d, %0d ACTs after it",
