@@ -1021,7 +1021,8 @@ package tb_ref_pkg;
       return rfm_cycles + abo_settle + 1;
     endfunction
 
-    // End check e: every RFMab of the episode on the bus by e - S - N - 1
+    // End check e: every requested RFMab on the bus by e - S - N - 1 and no
+    // other RFMab from e - S - N to e + 2
     local function void demand_end_check();
       tb_episode     e;
       longint signed check;
@@ -1143,15 +1144,11 @@ package tb_ref_pkg;
       cnt_prd_rfm.add(now, now);
     endfunction
 
-    // The episode's own RFMabs are the first rfm_count of each rank from its
-    // drain request d plus four on. Only they move the end check, so the
-    // periodic grid cannot keep an episode open.
     local function void demand_rfm(tb_episode e, int rank, longint signed at);
+      if (e.seen < e.requested) e.seen++;
+      if (e.rank_seen[rank] < e.requested / NUM_RANKS) e.rank_seen[rank]++;
       if (e.rank_first[rank] < 0) e.rank_first[rank] = at;
       e.rfms++;
-      if (e.rank_seen[rank] >= e.requested / NUM_RANKS || at < e.drain + 4) return;
-      e.seen++;
-      e.rank_seen[rank]++;
       e.last_rfm = at;
     endfunction
 
