@@ -504,6 +504,9 @@ class limits_tests;
     watchdog_limit = 700000;
     power_on();
     dut_setup();
+    // The fabric counts a write entry as free 10 cycles after its WR, which
+    // holds only for a short T_WRDATA, so its check of AW acceptance is off
+    fabric.aw_take_beats = 0;
     foreach (limits_worst_wait[d]) limits_worst_wait[d] = 0;
     limits_reads_timed = 0;
     limits_record = 1'b1;
