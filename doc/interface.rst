@@ -581,7 +581,9 @@ Timing fields are 11 bits wide, T_REFI 16 bits and the two data latencies 4 bits
 The scheduler covers commands that are still in its pipeline with fixed masks, so some registers
 have an upper limit. T_CCD_S and T_RRD_S must be at most 8. T_CCD_L, T_RRD_L, T_RTW and the four
 cross-rank column rules must be at most 16. T_FAW must be at most 40. ``T_WRDATA`` must be at least
-2 and ``T_RDDATA_EN`` at least 1. Every reset value meets these limits.
+2 and ``T_RDDATA_EN`` at least 1. Every reset value meets these limits. ``T_RTRS`` is stored and
+read back but used by no rule, so the four cross-rank column rules must include the rank switch
+gap, and a ``T_RTRS`` larger than they allow is not met.
 
 6.4 Domain registers
 --------------------
