@@ -36,8 +36,8 @@ The unit is split as follows.
    * - ``hz_sched_pick``
      - Highest class, then the oldest entry by the age matrix, as one-hot and index
    * - ``hz_sched_head``
-     - Head of the starving entries across both queues, its successor, and the banks that stage 2
-       keeps for them
+     - Head of the starving entries across both queues, its successor, the banks that stage 2
+       keeps for them, and the age order of each (domain, bank) pair across the queues
    * - ``hz_sched_dir``
      - Read and write direction
    * - ``hz_sched_credit``
@@ -93,17 +93,26 @@ entry's bank and the rank of that bank.
    * - ACT
      - pending, bank closed by the entry's own state and by ``i_bank_open``, not throttled,
        ``i_bank_ready.act``, ``i_act_stop`` low, no ACT block on the rank, no bank block, not masked in
-       flight, and the entry is the head if the bank is the head's
+       flight, the entry is the head if the bank is the head's, and the pair order
    * - PRE
      - pending, row miss, not throttled, ``i_bank_ready.pre``, no ACT or column block on the rank, no
-       bank block, no column or row command to the bank in flight, the row-hit-first rule, and the
-       bank does not hold the row of a head that hits
+       bank block, no column or row command to the bank in flight, the row-hit-first rule, the
+       bank does not hold the row of a head that hits, and the pair order
 
 The row-hit-first rule lets a PRE through only when the bank holds no pending hit of the current
 direction, or when the head (section 7) is a miss in that bank and activations are not blocked. The
 head then masks the column candidates of its bank, so the two slots of one cycle never meet on a
 bank. Other starving entries follow the row-hit-first rule like any entry, so two starving misses to
 different rows can never precharge each other's row in turn.
+
+The pair order keeps the requests of one domain to one bank in age order across the two queues. An
+entry's row command is held while an older entry of the same domain and bank in the other queue is
+pending and either hits or needs an ACT and is not throttled. Otherwise a younger read could close
+an older write's row, or take the single ACT of the pair's budget at each release, because the
+row pick prefers the current direction. The relation between the queues is read from the order
+matrix of section 7.1, with an entry that enters in the same cycle as the younger. The head is never
+held, and an entry held by the pair order is stuck (section 5), so it moves no trigger and holds
+back no activation credit.
 
 Stage 2 drops a PRE or an ACT of these candidates that would close the row or take the closed bank
 of an entry that can be the head in the grant cycle (section 7.1).
@@ -225,8 +234,8 @@ the direction is read and nothing is granted.
 
 The triggers count only live entries. An entry is live when it is pending, its same-block order is
 met, and it is not stuck. It is stuck when it is throttled and not a row hit, when its rank has a
-column block or its bank a bank block, or when it needs an ACT while ``i_act_stop`` or the rank's
-ACT block is high. The write count is the number of pending write entries that are not stuck.
+column block or its bank a bank block, or when it is not a row hit and ``i_act_stop``, the rank's
+ACT block or the pair order (section 3.1) holds its row command. The write count is the number of pending write entries that are not stuck.
 Throttled writes therefore move no trigger.
 
 A domain is at its write cap when ``i_wr_dom_at_cap`` is set for it, or when its pending writes plus
@@ -427,7 +436,8 @@ opened to another row by a command on the bus in that cycle, and section 7.2 cou
 ---------
 
 The oldest pending request of domain d is served within the bound below, in cycles. Each DRAM rule
-is rounded up to whole cycles, and the values are those of the reset timing set.
+is rounded up to whole cycles and taken from the live timing registers. The values shown are those
+of the reset timing set.
 
 .. code-block:: text
 
@@ -473,8 +483,11 @@ its own ENTRY is not spent otherwise. The waiting entry is therefore served with
 START + (RQ_DEPTH + WQ_DEPTH) * ENTRY cycles of starving.
 
 At the reset values the service term LAG + START + (RQ_DEPTH + WQ_DEPTH) * ENTRY + MAINT + ABO is
-6277 cycles, so the bound is 7301 cycles for the default threshold of 1024. ``a_starve_bound`` in
-``hz_sched`` checks it per domain in simulation, from the cycle in which the entry is pending.
+6277 cycles, so the bound is 7301 cycles for the default threshold of 1024. With every timing
+register at its largest legal value (Hazelton-DMC interface specification, section 6.3) it is
+127,973 cycles. ``a_starve_bound`` in ``hz_sched`` checks the bound per domain in simulation, from
+the cycle in which the entry is pending. It computes the service term from ``i_timing``, an input
+that only the assertion reads, and holds each wait to the largest term seen during that wait.
 
 The terms are upper bounds. The DRAM rules of ROW and TURN are added to the pipeline cycles,
 although stage 1 waits for the previous command and for the rule at the same time. A new head that
@@ -492,7 +505,9 @@ every cycle in which it is throttled and holds it in every cycle in which its ra
 blocked.
 
 An entry whose same-block order is not met cannot be the head. Its wait also contains the service
-of the older entry of its block that it waits for, which is bounded by that entry's own domain.
+of the older entry of its block that it waits for, which is bounded by that entry's own domain. The
+same holds for an entry whose row command the pair order holds. The older entry of its pair is of
+the same domain and is served first.
 
 The scheduler harness of the formal verification document counts the wait of a starving entry in
 cooperative cycles only, in which every bank is ready for every command that its state allows and
@@ -645,6 +660,19 @@ and 2.
      - pass
    * - disable
      - no grant while ``ctrl.enable`` is 0, service after it is set
+     - pass
+   * - pair_order
+     - a write queued ahead of eight reads of its pair, with one ACT per interval of 200 cycles,
+       takes the first ACT and is served in the first interval, then one read per interval; a
+       read queued ahead of writes of its pair takes the bank's ACT in a write turn
+     - pass
+   * - starve_bound_live
+     - every timing register at its largest legal value, one read whose bank is held not ready
+       for 9,000 cycles; the service term of ``a_starve_bound`` equals the formula of section 7.2
+       and the assertion stays quiet
+     - pass
+   * - starve_bound_reset
+     - the same read at the reset timing for 7,400 cycles; ``a_starve_bound`` must fire (seed 1)
      - pass
 
 Maintenance commands on the issued bus and ``i_interval_start`` are not driven by the testbench.

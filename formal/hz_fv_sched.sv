@@ -364,6 +364,7 @@ module hz_fv_sched
       .i_rst_n         (i_rst_n),
       .i_ctrl          (ctrl),
       .i_dom_cfg       (dom_cfg),
+      .i_timing        (TIMING_RESET),
       .i_rq_entry      (rq_entry),
       .i_wq_entry      (wq_entry),
       .i_rq_older      (rq_older),

@@ -362,6 +362,7 @@ module hz_ddr5_mc
     .i_rst_n          (i_rst_n),
     .i_ctrl           (ctrl),
     .i_dom_cfg        (dom_cfg),
+    .i_timing         (timing),
     .i_rq_entry       (rq_entry),
     .i_wq_entry       (wq_entry),
     .i_rq_older       (rq_older),

@@ -13,6 +13,9 @@ module hz_sched
   input ctrl_cfg_t i_ctrl,
   input dom_cfg_t  i_dom_cfg[NUM_DOMAINS],
 
+  // Live timing, read by the starvation bound assertion only
+  input timing_cfg_t i_timing,
+
   // Queue state
   input entry_t                   i_rq_entry     [RQ_DEPTH],
   input entry_t                   i_wq_entry     [WQ_DEPTH],
@@ -104,6 +107,8 @@ module hz_sched
   logic       [   WQ_DEPTH-1:0] wq_next;
   logic       [  NUM_BANKS-1:0] head_keep_bank;
   logic       [  NUM_BANKS-1:0] head_own_bank;
+  logic       [   RQ_DEPTH-1:0] rq_pair_hold;
+  logic       [   WQ_DEPTH-1:0] wq_pair_hold;
 
   logic       [   RQ_DEPTH-1:0] rq_col_cand;
   logic       [   RQ_DEPTH-1:0] rq_col_head;
@@ -199,7 +204,9 @@ module hz_sched
     .o_rq_next      (rq_next),
     .o_wq_next      (wq_next),
     .o_keep_bank    (head_keep_bank),
-    .o_own_bank     (head_own_bank)
+    .o_own_bank     (head_own_bank),
+    .o_rq_pair_hold (rq_pair_hold),
+    .o_wq_pair_hold (wq_pair_hold)
   );
 
   always_comb begin
@@ -324,6 +331,7 @@ module hz_sched
     .i_bank_row_wait (bank_row_wait),
     .i_head          (rq_head),
     .i_head_act_only (bank_head_act_only),
+    .i_pair_hold     (rq_pair_hold),
     .o_avail         (rq_avail),
     .o_starve        (rq_starve),
     .o_dom_live      (rd_dom_live),
@@ -366,6 +374,7 @@ module hz_sched
     .i_bank_row_wait (bank_row_wait),
     .i_head          (wq_head),
     .i_head_act_only (bank_head_act_only),
+    .i_pair_hold     (wq_pair_hold),
     .o_avail         (wq_avail),
     .o_starve        (wq_starve),
     .o_dom_live      (wr_dom_live),
@@ -452,7 +461,7 @@ module hz_sched
     return (a > b) ? a : b;
   endfunction
 
-  // Starvation bound of domain d, in cycles, at the reset timing set
+  // Starvation bound of domain d, in cycles, at the live timing
   //   starve[d] + LAG + START + (RQ_DEPTH + WQ_DEPTH) * ENTRY + MAINT + ABO
   //   LAG   = queue tick lag, starving at most 32 cycles past the threshold
   //   START = head steps after the entry starts starving
@@ -469,35 +478,40 @@ module hz_sched
   localparam int ROW_PIPE = 13;
   localparam int ACT_LOSS_MIN = 1;
   localparam int COL_LOSS_MIN = 3;
-  localparam int RRD_L_CYCLES = nck_to_cycles(int'(TIMING_RESET.t_rrd_l));
-  localparam int FAW_CYCLES = nck_to_cycles(int'(TIMING_RESET.t_faw));
-  localparam int CCD_L_WR_CYCLES = nck_to_cycles(int'(TIMING_RESET.t_ccd_l_wr));
-  localparam int RP_CYCLES = nck_to_cycles(int'(TIMING_RESET.t_rp));
-  localparam int RCD_CYCLES = nck_to_cycles(int'(TIMING_RESET.t_rcd));
-  localparam int ACT_LOSS_CYCLES = max_of(ACT_LOSS_MIN, max_of(RRD_L_CYCLES, FAW_CYCLES));
-  localparam int COL_LOSS_CYCLES = max_of(COL_LOSS_MIN, CCD_L_WR_CYCLES);
-  localparam int DRAIN_CYCLES = nck_to_cycles(
-    int'(TIMING_RESET.t_cwl) + NCK_PER_CYCLE + int'(TIMING_RESET.t_wr)
-  );
-  localparam int TURN_CYCLES = MODE_HOLD + TURN_PIPE + nck_to_cycles(
-    int'(TIMING_RESET.t_cwl) + NCK_PER_CYCLE + int'(TIMING_RESET.t_wtr_l)
-  );
-  localparam int ROW_CYCLES = ROW_PIPE + ACT_LOSS_CYCLES + COL_LOSS_CYCLES + DRAIN_CYCLES +
-                              RP_CYCLES + RCD_CYCLES;
-  localparam int ENTRY_CYCLES = ((TURN_CYCLES > ROW_CYCLES) ? TURN_CYCLES : ROW_CYCLES) + 1;
-  localparam int MAINT_CYCLES = DRAIN_CYCLES + BLOCK_COVER + nck_to_cycles(
-    int'(TIMING_RESET.t_rp)
-  ) + nck_to_cycles(
-    int'(TIMING_RESET.t_rfc1)
-  );
-  localparam int ABO_CYCLES = 63 + DRAIN_CYCLES + 255 + nck_to_cycles(
-    int'(TIMING_RESET.t_rp)
-  ) + 4 * nck_to_cycles(
-    int'(TIMING_RESET.t_rfm)
-  );
-  localparam int unsigned SERVICE_CYCLES = LAG_CYCLES + START_CYCLES +
-                                           (RQ_DEPTH + WQ_DEPTH) * ENTRY_CYCLES +
-                                           MAINT_CYCLES + ABO_CYCLES;
+  localparam int STOP_BOUND_MAX = 63;
+  localparam int SETTLE_MAX = 255;
+  localparam int RFM_MAX = 4;
+
+  // The timing registers change only at apply points. Each entry is held to
+  // the largest service term of its wait, so that a shorter timing applied
+  // late in a wait does not shorten the bound of that wait.
+  int unsigned service_now;
+
+  always_comb begin
+    int act_loss;
+    int col_loss;
+    int drain;
+    int turn;
+    int row;
+    int entry;
+    int maint;
+    int abo;
+    act_loss = max_of(ACT_LOSS_MIN, max_of(nck_to_cycles(int'(i_timing.t_rrd_l)),
+                                           nck_to_cycles(int'(i_timing.t_faw))));
+    col_loss = max_of(COL_LOSS_MIN, nck_to_cycles(int'(i_timing.t_ccd_l_wr)));
+    drain = nck_to_cycles(int'(i_timing.t_cwl) + NCK_PER_CYCLE + int'(i_timing.t_wr));
+    turn = MODE_HOLD + TURN_PIPE +
+           nck_to_cycles(int'(i_timing.t_cwl) + NCK_PER_CYCLE + int'(i_timing.t_wtr_l));
+    row = ROW_PIPE + act_loss + col_loss + drain + nck_to_cycles(int'(i_timing.t_rp)) +
+          nck_to_cycles(int'(i_timing.t_rcd));
+    entry = max_of(turn, row) + 1;
+    maint = drain + BLOCK_COVER + nck_to_cycles(int'(i_timing.t_rp)) +
+            nck_to_cycles(int'(i_timing.t_rfc1));
+    abo = STOP_BOUND_MAX + drain + SETTLE_MAX + nck_to_cycles(int'(i_timing.t_rp)) +
+          RFM_MAX * nck_to_cycles(int'(i_timing.t_rfm));
+    service_now = unsigned'(LAG_CYCLES + START_CYCLES + (RQ_DEPTH + WQ_DEPTH) * entry + maint +
+                            abo);
+  end
 
   // Wait of every pending entry. It restarts in every cycle in which the entry
   // is throttled (activation budget, periodic quota or rotation phase), because
@@ -506,7 +520,10 @@ module hz_sched
   // which the MAINT and ABO terms cover once.
   int unsigned rq_wait[RQ_DEPTH];
   int unsigned wq_wait[WQ_DEPTH];
+  int unsigned rq_service[RQ_DEPTH];
+  int unsigned wq_service[WQ_DEPTH];
   int unsigned oldest_wait[NUM_DOMAINS];
+  int unsigned oldest_service[NUM_DOMAINS];
   int unsigned rq_pending_count;
   int unsigned wq_pending_count;
 
@@ -519,16 +536,28 @@ module hz_sched
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < RQ_DEPTH; i++) begin
       if (!i_rst_n || !i_ctrl.enable || !i_rq_entry[i].pending || i_rq_entry[i].throttle) begin
-        rq_wait[i] <= 0;
-      end else if (!entry_blocked(i_rq_entry[i].bank)) begin
-        rq_wait[i] <= rq_wait[i] + 1;
+        rq_wait[i]    <= 0;
+        rq_service[i] <= service_now;
+      end else begin
+        if (!entry_blocked(i_rq_entry[i].bank)) begin
+          rq_wait[i] <= rq_wait[i] + 1;
+        end
+        if (service_now > rq_service[i]) begin
+          rq_service[i] <= service_now;
+        end
       end
     end
     for (int i = 0; i < WQ_DEPTH; i++) begin
       if (!i_rst_n || !i_ctrl.enable || !i_wq_entry[i].pending || i_wq_entry[i].throttle) begin
-        wq_wait[i] <= 0;
-      end else if (!entry_blocked(i_wq_entry[i].bank)) begin
-        wq_wait[i] <= wq_wait[i] + 1;
+        wq_wait[i]    <= 0;
+        wq_service[i] <= service_now;
+      end else begin
+        if (!entry_blocked(i_wq_entry[i].bank)) begin
+          wq_wait[i] <= wq_wait[i] + 1;
+        end
+        if (service_now > wq_service[i]) begin
+          wq_service[i] <= service_now;
+        end
       end
     end
   end
@@ -537,13 +566,15 @@ module hz_sched
     rq_pending_count = 0;
     wq_pending_count = 0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
-      oldest_wait[d] = 0;
+      oldest_wait[d]    = 0;
+      oldest_service[d] = service_now;
     end
     for (int i = 0; i < RQ_DEPTH; i++) begin
       if (i_rq_entry[i].pending) begin
         rq_pending_count++;
         if (rq_wait[i] > oldest_wait[i_rq_entry[i].domain]) begin
-          oldest_wait[i_rq_entry[i].domain] = rq_wait[i];
+          oldest_wait[i_rq_entry[i].domain]    = rq_wait[i];
+          oldest_service[i_rq_entry[i].domain] = rq_service[i];
         end
       end
     end
@@ -551,7 +582,8 @@ module hz_sched
       if (i_wq_entry[i].pending) begin
         wq_pending_count++;
         if (wq_wait[i] > oldest_wait[i_wq_entry[i].domain]) begin
-          oldest_wait[i_wq_entry[i].domain] = wq_wait[i];
+          oldest_wait[i_wq_entry[i].domain]    = wq_wait[i];
+          oldest_service[i_wq_entry[i].domain] = wq_service[i];
         end
       end
     end
@@ -560,7 +592,7 @@ module hz_sched
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_bound
     a_starve_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                      oldest_wait[d] <= 32'(i_dom_cfg[d].starve) + SERVICE_CYCLES);
+                     oldest_wait[d] <= 32'(i_dom_cfg[d].starve) + oldest_service[d]);
   end
 
   // Grants

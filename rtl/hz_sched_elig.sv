@@ -42,6 +42,9 @@ module hz_sched_elig
   input logic [    DEPTH-1:0] i_head,
   input logic [NUM_BANKS-1:0] i_head_act_only,
 
+  // Row commands held for an older entry of the pair in the other queue
+  input logic [DEPTH-1:0] i_pair_hold,
+
   // Entry and domain summaries for direction, credit and the head
   output logic [      DEPTH-1:0] o_avail,
   output logic [      DEPTH-1:0] o_starve,
@@ -144,7 +147,7 @@ module hz_sched_elig
 
       // A closed bank of the head opens only at the head's row
       row_act_nxt[i] = !i_entry[i].row_miss;
-      row_cand_nxt[i] = i_entry[i].pending && !i_entry[i].throttle &&
+      row_cand_nxt[i] = i_entry[i].pending && !i_entry[i].throttle && !i_pair_hold[i] &&
                         ((closed && i_bank_act_ok[i_entry[i].bank] &&
                           (i_head[i] || !i_head_act_only[i_entry[i].bank])) ||
                          (i_entry[i].row_miss && i_bank_pre_ok[i_entry[i].bank]));
@@ -155,10 +158,11 @@ module hz_sched_elig
       auto_pre_nxt[i] = !i_bank_hit_multi[i_entry[i].bank];
       starving[i] = i_entry[i].starving;
 
-      // Throttled misses and maintenance blocks do not count as waiting work
+      // Throttled misses, maintenance blocks and row commands held for an older
+      // entry of the pair do not count as waiting work
       stuck = (i_entry[i].throttle && !i_entry[i].row_hit) || i_col_block[rank] ||
               i_bank_block[i_entry[i].bank] ||
-              (!i_entry[i].row_hit && (i_act_stop || i_act_block[rank]));
+              (!i_entry[i].row_hit && (i_act_stop || i_act_block[rank] || i_pair_hold[i]));
       avail[i] = i_entry[i].pending && !stuck;
       live[i] = avail[i] && i_entry[i].order_ok;
       row_live[i] = live[i] && !i_entry[i].row_hit && !i_bank_row_wait[i_entry[i].bank];

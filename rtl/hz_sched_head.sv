@@ -38,7 +38,12 @@ module hz_sched_head
   output logic [ RQ_DEPTH-1:0] o_rq_next,
   output logic [ WQ_DEPTH-1:0] o_wq_next,
   output logic [NUM_BANKS-1:0] o_keep_bank,
-  output logic [NUM_BANKS-1:0] o_own_bank
+  output logic [NUM_BANKS-1:0] o_own_bank,
+
+  // Entries whose row commands wait for an older entry of their pair in the
+  // other queue
+  output logic [ RQ_DEPTH-1:0] o_rq_pair_hold,
+  output logic [ WQ_DEPTH-1:0] o_wq_pair_hold
 );
 
   logic      [ RQ_DEPTH-1:0] rq_pending;
@@ -88,6 +93,13 @@ module hz_sched_head
   logic      [NUM_BANKS-1:0] keep_bank_r;
   logic      [NUM_BANKS-1:0] own_bank_r;
 
+  logic      [ RQ_DEPTH-1:0] rq_needs_row;
+  logic      [ WQ_DEPTH-1:0] wq_needs_row;
+  logic      [ WQ_DEPTH-1:0] same_pair     [RQ_DEPTH];
+  logic      [ WQ_DEPTH-1:0] read_first    [RQ_DEPTH];
+  logic      [ RQ_DEPTH-1:0] rq_pair_hold;
+  logic      [ WQ_DEPTH-1:0] wq_pair_hold;
+
   // ===========================================================================
   // Order between the queues
   // ===========================================================================
@@ -124,6 +136,47 @@ module hz_sched_head
       end
     end
   end
+
+  // ===========================================================================
+  // Age order inside a (domain, bank) pair across the queues
+  // ===========================================================================
+  // A row command of a younger entry is held while an older entry of its pair
+  // in the other queue has its row open, or needs an ACT and may take one. The
+  // younger entry would otherwise close that row or spend the pair's budget,
+  // and a held entry loses its starvation wait at each release. The relation
+  // of an entry that enters in this cycle is not yet in the order matrix.
+  always_comb begin
+    for (int i = 0; i < RQ_DEPTH; i++) begin
+      rq_needs_row[i] = i_rq_entry[i].pending &&
+                        (i_rq_entry[i].row_hit ||
+                         (!i_rq_entry[i].row_miss && !i_rq_entry[i].throttle));
+    end
+    for (int i = 0; i < WQ_DEPTH; i++) begin
+      wq_needs_row[i] = i_wq_entry[i].pending &&
+                        (i_wq_entry[i].row_hit ||
+                         (!i_wq_entry[i].row_miss && !i_wq_entry[i].throttle));
+    end
+    for (int r = 0; r < RQ_DEPTH; r++) begin
+      for (int w = 0; w < WQ_DEPTH; w++) begin
+        same_pair[r][w]  = (i_rq_entry[r].domain == i_wq_entry[w].domain) &&
+                           (i_rq_entry[r].bank == i_wq_entry[w].bank);
+        read_first[r][w] = !rq_enq[r] && (wq_enq[w] || cross_r[r][w]);
+      end
+    end
+  end
+
+  // The head keeps its rights over the older entries of its pair
+  always_comb begin
+    wq_pair_hold = '0;
+    for (int r = 0; r < RQ_DEPTH; r++) begin
+      rq_pair_hold[r] = |(same_pair[r] & ~read_first[r] & wq_needs_row);
+      wq_pair_hold    = wq_pair_hold |
+                        (same_pair[r] & read_first[r] & {WQ_DEPTH{rq_needs_row[r]}});
+    end
+  end
+
+  assign o_rq_pair_hold = rq_pair_hold & ~rq_head_r;
+  assign o_wq_pair_hold = wq_pair_hold & ~wq_head_r;
 
   // ===========================================================================
   // Oldest starving entry of each queue besides the head

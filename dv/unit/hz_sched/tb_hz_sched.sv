@@ -156,6 +156,7 @@ module tb_hz_sched;
   int                            rd_free_max;
   bit                            free_ready;
   bit                            force_cap        [     NUM_DOMAINS];
+  int                            slow_bank;
   int                            backlog_target   [     NUM_DOMAINS];
 
   // ===========================================================================
@@ -165,6 +166,7 @@ module tb_hz_sched;
   logic                          rst_n;
   ctrl_cfg_t                     ctrl;
   dom_cfg_t                      dom_cfg          [     NUM_DOMAINS];
+  timing_cfg_t                   timing;
   entry_t                        rq_entry         [        RQ_DEPTH];
   entry_t                        wq_entry         [        WQ_DEPTH];
   logic        [   RQ_DEPTH-1:0] rq_older         [        RQ_DEPTH];
@@ -191,6 +193,7 @@ module tb_hz_sched;
     .i_rst_n         (rst_n),
     .i_ctrl          (ctrl),
     .i_dom_cfg       (dom_cfg),
+    .i_timing        (timing),
     .i_rq_entry      (rq_entry),
     .i_wq_entry      (wq_entry),
     .i_rq_older      (rq_older),
@@ -842,7 +845,8 @@ module tb_hz_sched;
       r = rank_of(ent[k].bank);
       if (ent[k].valid && (throttled(
           k
-        ) || col_block[r] || act_block[r] || act_stop || bank_block[ent[k].bank])) begin
+        ) || col_block[r] || act_block[r] || act_stop || bank_block[ent[k].bank] ||
+          ent[k].bank == slow_bank)) begin
         ent[k].wait_from = cycle + 1;
       end
     end
@@ -921,6 +925,14 @@ module tb_hz_sched;
       end
       bank_open_vec[b]  <= bank_open[b];
     end
+
+    // A bank held not ready, as a DRAM with long timing would
+    if (slow_bank >= 0) begin
+      bank_ready.act[slow_bank] <= 1'b0;
+      bank_ready.pre[slow_bank] <= 1'b0;
+      bank_ready.rd[slow_bank]  <= 1'b0;
+      bank_ready.wr[slow_bank]  <= 1'b0;
+    end
   endfunction
 
   // ===========================================================================
@@ -973,6 +985,8 @@ module tb_hz_sched;
     ctrl.wq_low         = 6'd8;
     ctrl.rd_idle        = 16'd64;
     ctrl.wr_full_margin = 6'd4;
+    timing              = TIMING_RESET;
+    slow_bank           = -1;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       dom_cfg[d]        = DOM_CFG_RESET;
       force_cap[d]      = 1'b0;

@@ -615,6 +615,186 @@ task automatic test_disable();
 endtask
 
 // ===========================================================================
+// Age order inside a (domain, bank) pair across the queues
+// ===========================================================================
+// Index of the valid entry of one queue with the given domain, bank and row
+function automatic int find_entry(bit is_write, int domain, int bank, int row);
+  for (int k = 0; k < NUM_ENTRIES; k++) begin
+    if (ent[k].valid && ent[k].is_write == is_write && ent[k].domain == domain &&
+        ent[k].bank == bank && ent[k].row == row) begin
+      return k;
+    end
+  end
+  return -1;
+endfunction
+
+// A write of a pair with one ACT per interval, queued ahead of eight reads of
+// the same pair, takes the first ACT after the release. Then a read queued
+// ahead of writes of its pair takes the bank's ACT in write mode.
+task automatic test_pair_order();
+  int     bank;
+  int     other;
+  int     wk;
+  int     rk;
+  int     acts_seen;
+  longint write_done;
+
+  bank = bank_index(0, 2, 1);
+  dom_cfg[0].starve = 16'hFFFF;
+  throttle_pair[0][bank] = 1'b1;
+  start();
+  push(1'b1, 0, bank, 100, 0, 1'b0);
+  for (int n = 0; n < 8; n++) begin
+    push(1'b0, 0, bank, n + 1, n, 1'b0);
+  end
+  wait_fifo();
+  wk = find_entry(1'b1, 0, bank, 100);
+  check(wk >= 0, "write not queued");
+
+  // Interval of 200 cycles, throttled again after the pair's first ACT
+  write_done = -1;
+  acts_seen  = 0;
+  for (int interval = 0; interval < 10; interval++) begin
+    throttle_pair[0][bank] = 1'b0;
+    for (int n = 0; n < 200; n++) begin
+      @(posedge clk);
+      while (acts_seen < act_order.size()) begin
+        if (ent[act_order[acts_seen]].domain == 0 && ent[act_order[acts_seen]].bank == bank) begin
+          if (interval == 0 && n < 40) begin
+            check(ent[act_order[acts_seen]].is_write, "a younger read took the pair's ACT");
+          end
+          throttle_pair[0][bank] = 1'b1;
+        end
+        acts_seen++;
+      end
+      if (write_done < 0 && !ent[wk].pending) begin
+        write_done = cycle;
+      end
+    end
+    throttle_pair[0][bank] = 1'b1;
+  end
+  check(write_done >= 0 && write_done < 200, $sformatf("write served in cycle %0d", write_done));
+  check(pending_count() == 0, $sformatf("%0d reads left after ten intervals", pending_count()));
+  throttle_pair[0][bank] = 1'b0;
+  drain(500);
+
+  // A read of domain 1 queued ahead of its writes to the same bank, in a write
+  // turn that the writes of domain 2 keep
+  bank  = bank_index(1, 4, 2);
+  other = bank_index(0, 6, 0);
+  ctrl.enable <= 1'b0;
+  bank_block[bank] <= 1'b1;
+  run_cycles(4);
+  preload_open(other, 3);
+  push(1'b0, 1, bank, 5, 0, 1'b0);
+  for (int n = 0; n < 25; n++) begin
+    push(1'b1, 2, other, 3, n, 1'b0);
+  end
+  for (int n = 0; n < 3; n++) begin
+    push(1'b1, 1, bank, 6 + n, n, 1'b0);
+  end
+  wait_fifo();
+  rk = find_entry(1'b0, 1, bank, 5);
+  check(rk >= 0, "read not queued");
+  acts_seen = act_order.size();
+  ctrl.enable <= 1'b1;
+  for (int n = 0; n < 40 && !write_mode; n++) begin
+    @(posedge clk);
+  end
+  check(write_mode, "no write turn");
+  bank_block[bank] <= 1'b0;
+  for (int n = 0; n < 60; n++) begin
+    @(posedge clk);
+  end
+  for (int n = acts_seen; n < act_order.size(); n++) begin
+    if (ent[act_order[n]].bank == bank) begin
+      check(act_order[n] == rk, "a younger write took the bank ahead of the read of its pair");
+      break;
+    end
+  end
+  drain(3000);
+endtask
+
+// ===========================================================================
+// Starvation bound at the live timing
+// ===========================================================================
+function automatic longint nck_cycles(int nck);
+  return longint'((nck + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE);
+endfunction
+
+function automatic longint max2(longint a, longint b);
+  return (a > b) ? a : b;
+endfunction
+
+// Service term of the bound of Scheduler 7.2 at the timing t
+function automatic longint spec_service(timing_cfg_t t);
+  longint act_loss;
+  longint col_loss;
+  longint drain_cyc;
+  longint turn;
+  longint row;
+  longint entry;
+  longint maint;
+  longint abo;
+  act_loss  = max2(1, max2(nck_cycles(int'(t.t_rrd_l)), nck_cycles(int'(t.t_faw))));
+  col_loss  = max2(3, nck_cycles(int'(t.t_ccd_l_wr)));
+  drain_cyc = nck_cycles(int'(t.t_cwl) + 8 + int'(t.t_wr));
+  turn      = 16 + 6 + nck_cycles(int'(t.t_cwl) + 8 + int'(t.t_wtr_l));
+  row       = 13 + act_loss + col_loss + drain_cyc + nck_cycles(int'(t.t_rp)) +
+              nck_cycles(int'(t.t_rcd));
+  entry     = max2(turn, row) + 1;
+  maint     = drain_cyc + 3 + nck_cycles(int'(t.t_rp)) + nck_cycles(int'(t.t_rfc1));
+  abo       = 63 + drain_cyc + 255 + nck_cycles(int'(t.t_rp)) + 4 * nck_cycles(int'(t.t_rfm));
+  return 32 + 2 + longint'(RQ_DEPTH + WQ_DEPTH) * entry + maint + abo;
+endfunction
+
+// Largest value of every timing register that the specification allows
+function automatic timing_cfg_t timing_max();
+  timing_cfg_t t;
+  t             = '1;
+  t.t_ccd_s     = 11'd8;
+  t.t_rrd_s     = 11'd8;
+  t.t_ccd_l     = 11'd16;
+  t.t_rrd_l     = 11'd16;
+  t.t_rtw       = 11'd16;
+  t.t_rdrd_dr   = 11'd16;
+  t.t_wrwr_dr   = 11'd16;
+  t.t_rdwr_dr   = 11'd16;
+  t.t_wrrd_dr   = 11'd16;
+  t.t_faw       = 11'd40;
+  return t;
+endfunction
+
+// One read whose bank is not ready for a long stretch. The bound at the live
+// timing allows the wait, so a_starve_bound must stay quiet. The same wait at
+// the reset timing is run by starve_bound_reset, where the assertion fires.
+task automatic slow_read(int stall);
+  int bank;
+  bank = bank_index(0, 3, 3);
+  start();
+  check(longint'(u_dut.service_now) == spec_service(timing), $sformatf(
+        "service term %0d, specification %0d", u_dut.service_now, spec_service(timing)));
+  slow_bank = bank;
+  push(1'b0, 0, bank, 7, 0, 1'b0);
+  wait_fifo();
+  run_cycles(stall);
+  slow_bank = -1;
+  drain(200);
+endtask
+
+task automatic test_starve_bound_live();
+  ctrl.enable = 1'b1;
+  check(spec_service(TIMING_RESET) == 6277, "service term at reset timing");
+  timing = timing_max();
+  slow_read(9000);
+  $display("starve_bound_live: service term %0d at the largest timing", u_dut.service_now);
+endtask
+
+task automatic test_starve_bound_reset();
+  slow_read(7400);
+endtask
+
+// ===========================================================================
 // Dispatch
 // ===========================================================================
 task automatic run_test(string name);
@@ -642,6 +822,9 @@ task automatic run_test(string name);
     "share_1to1to2": test_share_1to1to2();
     "share_rowhit":  test_share_rowhit();
     "disable":       test_disable();
+    "pair_order":    test_pair_order();
+    "starve_bound_live": test_starve_bound_live();
+    "starve_bound_reset": test_starve_bound_reset();
     default:         fail($sformatf("unknown test %s", name));
   endcase
 endtask
