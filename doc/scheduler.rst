@@ -27,7 +27,7 @@ The unit is split as follows.
      - Stage 2 of both queues, the row pick across the queues, grant registers
    * - ``hz_sched_bank``
      - Per-bank permissions for the issue cycle, in-flight masks of bus cycles t and t+1, the
-       four-activate window
+       four-activate window, the hit cap
    * - ``hz_sched_elig``
      - Stage 1 of one queue: per-bank hit summaries, per-entry candidates and classes, queue
        summaries for direction and credit
@@ -88,8 +88,8 @@ entry's bank and the rank of that bank.
      - Conditions
    * - Column
      - pending, row hit, same-block order met, entry of the current direction, ``i_bank_ready.rd``
-       (``.wr``), bank open, no column block on the rank, no bank block, the head not taking the
-       bank, not masked in flight
+       (``.wr``), bank open, no column block on the rank, no bank block, neither the head nor the
+       hit cap taking the bank, not masked in flight
    * - ACT
      - pending, bank closed by the entry's own state and by ``i_bank_open``, not throttled,
        ``i_bank_ready.act``, ``i_act_stop`` low, no ACT block on the rank, no bank block, not masked in
@@ -100,10 +100,20 @@ entry's bank and the rank of that bank.
        bank does not hold the row of a head that hits, and the pair order
 
 The row-hit-first rule lets a PRE through only when the bank holds no pending hit of the current
-direction, or when the head (section 7) is a miss in that bank and activations are not blocked. The
-head then masks the column candidates of its bank, so the two slots of one cycle never meet on a
-bank. Other starving entries follow the row-hit-first rule like any entry, so two starving misses to
-different rows can never precharge each other's row in turn.
+direction, when the head (section 7) is a miss in that bank, or when the hit cap is reached, and in
+the last two cases only while activations are not blocked. The head or the cap then masks the
+column candidates of the bank, so the two slots of one cycle never meet on a bank. Other starving
+entries follow the row-hit-first rule like any entry.
+
+The hit cap limits the hits that an open row serves ahead of a waiting miss. A counter per bank
+counts the column grants to the bank in which a miss of the current direction was waiting in it,
+and every row grant to the bank clears it. A miss waits when it is pending, not throttled and not
+held by the pair order. Once the count reaches ``HIT_CAP`` = 8, the grant of the cycle included,
+the bank's PRE is let through for as long as a miss waits, unless the bank holds the row of a head
+that hits. Without the cap, a domain that keeps hits to one row queued would hold the row against
+the misses of every other domain in that bank until they starve. Each PRE of the cap follows at
+least ``HIT_CAP`` served column commands, so misses to different rows cannot close each other's
+rows without progress.
 
 The pair order keeps the requests of one domain to one bank in age order across the two queues. An
 entry's row command is held while an older entry of the same domain and bank in the other queue is
@@ -582,9 +592,11 @@ model at nCK precision. It derives readiness from that model for the bus three c
 the grants through an issue stage model back onto the issued bus, and checks every command on the
 bus against the timing rules, the bank state and the blocks. It also checks every grant (pending,
 row hit, same-block order, direction, nothing granted twice, throttle, blocks, maintenance
-reservation, enable), auto-precharge against the hits of the stage 1 cycle, row-hit-first, and the
-wait of every entry against a service bound of its own, the threshold plus, for every entry of the
-harness, the cycles of a write, a precharge and an activation rounded up plus 4, plus 94 cycles.
+reservation, enable), auto-precharge against the hits of the stage 1 cycle, row-hit-first (a PRE
+with queued hits of the current direction only for a starving miss or after ``HIT_CAP`` column
+grants to the row), and the wait of every entry against a service bound of its own, the threshold
+plus, for every entry of the harness, the cycles of a write, a precharge and an activation rounded
+up plus 4, plus 94 cycles.
 That figure is an independent estimate, not the bound of section 7.2. Each test runs on seeds 1
 and 2.
 
@@ -612,7 +624,8 @@ and 2.
      - three hits to one row (one RDA), a read hit beside a queued write hit (no RDA)
      - pass
    * - row_hit_first
-     - a miss waits for the queued hits, a starving miss takes the bank while hits keep arriving
+     - a miss waits for seven queued hits, takes the bank after eight of sixteen queued hits,
+       and after eight hits while hits keep arriving
      - pass
    * - head_row_kept
      - a read hit becomes the head in the cycles after the write head that opened its row is

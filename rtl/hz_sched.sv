@@ -69,6 +69,8 @@ module hz_sched
   logic       [  NUM_BANKS-1:0] rd_bank_hit_multi;
   logic       [  NUM_BANKS-1:0] wr_bank_hit;
   logic       [  NUM_BANKS-1:0] wr_bank_hit_multi;
+  logic       [  NUM_BANKS-1:0] rd_bank_miss;
+  logic       [  NUM_BANKS-1:0] wr_bank_miss;
   logic       [  NUM_BANKS-1:0] bank_rd_col_ok;
   logic       [  NUM_BANKS-1:0] bank_wr_col_ok;
   logic       [  NUM_BANKS-1:0] bank_act_ok;
@@ -292,6 +294,8 @@ module hz_sched
     .i_rd_hit_multi  (rd_bank_hit_multi),
     .i_wr_hit        (wr_bank_hit),
     .i_wr_hit_multi  (wr_bank_hit_multi),
+    .i_rd_miss       (rd_bank_miss),
+    .i_wr_miss       (wr_bank_miss),
     .i_head_valid    (head_valid),
     .i_head_bank     (head_bank),
     .i_head_hit      (head_hit),
@@ -324,6 +328,7 @@ module hz_sched
     .i_dom_act_credit(dom_act_credit),
     .o_bank_hit      (rd_bank_hit),
     .o_bank_hit_multi(rd_bank_hit_multi),
+    .o_bank_miss     (rd_bank_miss),
     .i_bank_col_ok   (bank_rd_col_ok),
     .i_bank_act_ok   (bank_act_ok),
     .i_bank_pre_ok   (bank_pre_ok),
@@ -367,6 +372,7 @@ module hz_sched
     .i_dom_act_credit(dom_act_credit),
     .o_bank_hit      (wr_bank_hit),
     .o_bank_hit_multi(wr_bank_hit_multi),
+    .o_bank_miss     (wr_bank_miss),
     .i_bank_col_ok   (bank_wr_col_ok),
     .i_bank_act_ok   (bank_act_ok),
     .i_bank_pre_ok   (bank_pre_ok),

@@ -32,6 +32,8 @@ module hz_sched_bank
   input logic [NUM_BANKS-1:0] i_rd_hit_multi,
   input logic [NUM_BANKS-1:0] i_wr_hit,
   input logic [NUM_BANKS-1:0] i_wr_hit_multi,
+  input logic [NUM_BANKS-1:0] i_rd_miss,
+  input logic [NUM_BANKS-1:0] i_wr_miss,
 
   // Oldest starving entry
   input logic      i_head_valid,
@@ -56,6 +58,9 @@ module hz_sched_bank
 
   localparam int RANK_BG_W = RANK_W + BG_W;
   localparam int NUM_RANK_BG = NUM_RANKS * NUM_BG;
+  // Column commands that an open row may take while a miss waits in its bank
+  localparam int HIT_CAP = 8;
+  localparam int HIT_CNT_W = $clog2(HIT_CAP + 1);
 
   typedef logic [RANK_BG_W-1:0] rank_bg_t;
   typedef logic [RANK_W-1:0] rank_t;
@@ -84,6 +89,10 @@ module hz_sched_bank
   logic      [  NUM_BANKS-1:0] starve_pre;
   logic      [  NUM_BANKS-1:0] head_keep;
   logic      [  NUM_BANKS-1:0] hit_cur;
+  logic      [  NUM_BANKS-1:0] miss_cur;
+  logic      [  NUM_BANKS-1:0] capped;
+  logic      [  NUM_BANKS-1:0] capped_pre;
+  logic      [  HIT_CNT_W-1:0] hit_count_r      [NUM_BANKS];
   logic      [  NUM_BANKS-1:0] col_common;
   logic      [  NUM_RANKS-1:0] rank_act_any;
   logic      [  NUM_BANKS-1:0] row_wait;
@@ -173,7 +182,22 @@ module hz_sched_bank
   assign hit_cur = i_write_mode ? i_wr_hit : i_rd_hit;
   assign o_hit_multi = i_rd_hit_multi | i_wr_hit_multi | (i_rd_hit & i_wr_hit);
 
-  assign col_common  = i_bank_open & ~i_bank_block & ~rank_col_block & ~starve_pre &
+  // A row that has taken HIT_CAP column commands while a miss of the current
+  // direction waited in its bank is closed for that miss like a head's bank
+  assign miss_cur = i_write_mode ? i_wr_miss : i_rd_miss;
+  // The column grant of this cycle counts already, so that no hit past the
+  // cap is offered to stage 2
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      capped[b] = (int'(hit_count_r[b]) == HIT_CAP) ||
+                  ((int'(hit_count_r[b]) == HIT_CAP - 1) && i_col_grant.valid &&
+                   (i_col_grant_bank == bank_idx_t'(b)));
+    end
+  end
+  assign capped_pre = capped & miss_cur & ~head_keep & ~rank_act_block & ~i_bank_block &
+                      {NUM_BANKS{!i_act_stop}};
+
+  assign col_common  = i_bank_open & ~i_bank_block & ~rank_col_block & ~starve_pre & ~capped_pre &
                        ~row_flight & ~ap_flight & ~maint_mask;
 
   // WR to RD on one rank and WR to WR in one bank group span more than three cycles
@@ -184,8 +208,8 @@ module hz_sched_bank
                        {NUM_BANKS{!i_act_stop}} & ~row_flight & ~maint_mask;
 
   assign o_pre_ok    = i_bank_ready.pre & i_bank_open & ~i_bank_block & ~rank_act_block &
-                       ~rank_col_block & (~hit_cur | starve_pre) & ~head_keep & ~row_flight &
-                       ~col_flight & ~maint_mask;
+                       ~rank_col_block & (~hit_cur | starve_pre | capped_pre) & ~head_keep &
+                       ~row_flight & ~col_flight & ~maint_mask;
 
   // ===========================================================================
   // Row work held by its own bank
@@ -201,7 +225,7 @@ module hz_sched_bank
     for (int r = 0; r < NUM_RANKS; r++) begin
       for (int b = r * BANKS_PER_RANK; b < (r + 1) * BANKS_PER_RANK; b++) begin
         if (i_bank_open[b]) begin
-          row_wait[b] = !i_bank_ready.pre[b] || (hit_cur[b] && !starve_pre[b]);
+          row_wait[b] = !i_bank_ready.pre[b] || (hit_cur[b] && !starve_pre[b] && !capped_pre[b]);
         end else begin
           row_wait[b] = !i_bank_ready.act[b] && rank_act_any[r];
         end
@@ -219,6 +243,20 @@ module hz_sched_bank
   end
 
   assign o_row_wait = row_wait_r;
+
+  // ===========================================================================
+  // Column commands taken by each open row while a miss waits
+  // ===========================================================================
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (!i_rst_n || (i_row_grant.valid && (i_row_grant_bank == bank_idx_t'(b)))) begin
+        hit_count_r[b] <= '0;
+      end else if (i_col_grant.valid && (i_col_grant_bank == bank_idx_t'(b)) && miss_cur[b] &&
+                   (int'(hit_count_r[b]) != HIT_CAP)) begin
+        hit_count_r[b] <= hit_count_r[b] + 1'b1;
+      end
+    end
+  end
 
   // ===========================================================================
   // Four-activate window

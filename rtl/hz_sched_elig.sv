@@ -27,9 +27,10 @@ module hz_sched_elig
   input logic [NUM_DOMAINS-1:0] i_dom_weight_ok,
   input logic [NUM_DOMAINS-1:0] i_dom_act_credit,
 
-  // Per-bank hit summaries of this queue
+  // Per-bank hit and miss summaries of this queue
   output logic [NUM_BANKS-1:0] o_bank_hit,
   output logic [NUM_BANKS-1:0] o_bank_hit_multi,
+  output logic [NUM_BANKS-1:0] o_bank_miss,
 
   // Per-bank permissions for the issue cycle
   input logic [NUM_BANKS-1:0] i_bank_col_ok,
@@ -73,6 +74,7 @@ module hz_sched_elig
 
   logic [NUM_BANKS-1:0] bank_dec       [      DEPTH];
   logic [NUM_BANKS-1:0] hit_dec        [      DEPTH];
+  logic [NUM_BANKS-1:0] miss_any;
   logic [NUM_BANKS-1:0] tree_any       [   2*LEAVES];
   logic [NUM_BANKS-1:0] tree_multi     [   2*LEAVES];
   logic [    DEPTH-1:0] avail;
@@ -129,6 +131,17 @@ module hz_sched_elig
 
   assign o_bank_hit       = tree_any[1];
   assign o_bank_hit_multi = tree_multi[1];
+
+  // Misses that may precharge their bank, for the cap on hits ahead of them
+  always_comb begin
+    miss_any = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      miss_any = miss_any | (bank_dec[i] & {NUM_BANKS{i_entry[i].pending && i_entry[i].row_miss &&
+                                                      !i_entry[i].throttle && !i_pair_hold[i]}});
+    end
+  end
+
+  assign o_bank_miss = miss_any;
 
   // ===========================================================================
   // Per-entry eligibility

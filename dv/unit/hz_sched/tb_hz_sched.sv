@@ -12,6 +12,8 @@ module tb_hz_sched;
   localparam longint NEVER = -100000;
   localparam int HIST = 8;
   localparam int NUM_DOM_USE = 4;
+  // Column commands that an open row may take ahead of a waiting miss
+  localparam int HIT_CAP = 8;
 
   // Timing set in nCK
   localparam longint T_RCD = longint'(TIMING_RESET.t_rcd);
@@ -110,6 +112,7 @@ module tb_hz_sched;
   longint                        t_rd_rk          [       NUM_RANKS];
   longint                        t_wr_rk          [       NUM_RANKS];
   longint                        act_hist         [       NUM_RANKS] [        4];
+  int                            cols_since_row   [       NUM_BANKS];
 
   // Throttle per (domain, bank), block windows, and which cycle each block began
   bit                            throttle_pair    [     NUM_DOMAINS] [NUM_BANKS];
@@ -283,6 +286,7 @@ module tb_hz_sched;
       t_pre[b]     = NEVER;
       t_rd[b]      = NEVER;
       t_wr[b]      = NEVER;
+      cols_since_row[b] = 0;
     end
     for (int g = 0; g < NUM_RANKS * NUM_BG; g++) begin
       t_act_bg[g] = NEVER;
@@ -491,6 +495,7 @@ module tb_hz_sched;
       end
       ent[k].granted = 1'b1;
       grant_order.push_back(k);
+      cols_since_row[b]++;
     end
 
     if (row_grant.valid) begin
@@ -514,13 +519,14 @@ module tb_hz_sched;
       if (cycle >= 2 && !row_grant.is_act) begin
         int hits;
         hits = snap[s].mode ? snap[s].hits_wr[b] : snap[s].hits_rd[b];
-        if (hits != 0 && !snap[s].starve_miss[b]) begin
+        if (hits != 0 && !snap[s].starve_miss[b] && cols_since_row[b] < HIT_CAP) begin
           fail($sformatf("PRE of bank %0d with %0d queued hits", b, hits));
         end
       end
       if (row_grant.is_act) begin
         act_order.push_back(k);
       end
+      cols_since_row[b] = 0;
     end
   endfunction
 

@@ -165,50 +165,79 @@ task automatic test_auto_pre();
   check(ap_cmds == 1, "last hit did not close the row");
 endtask
 
+// Hits granted to row 1 of the bank before its first row command
+task automatic hits_before_pre(int bank, int limit, output int hits);
+  bit pre_seen;
+  hits     = 0;
+  pre_seen = 1'b0;
+  for (int n = 0; n < limit; n++) begin
+    @(posedge clk);
+    if (row_grant.valid &&
+        ent[slot_of(row_grant.is_write, int'(row_grant.entry))].bank == bank) begin
+      pre_seen = 1'b1;
+    end
+    if (!pre_seen && col_grant.valid &&
+        ent[slot_of(col_grant.is_write, int'(col_grant.entry))].bank == bank &&
+        ent[slot_of(col_grant.is_write, int'(col_grant.entry))].row == 1) begin
+      hits++;
+    end
+  end
+  check(pre_seen, "miss never took the bank");
+endtask
+
+// A miss waits for the queued hits of its bank, but for no more than HIT_CAP
+// of them, also while hits keep arriving
 task automatic test_row_hit_first();
-  int     bank;
-  longint miss_cycle;
-  longint last_hit;
+  int bank;
+  int hits;
   bank = bank_index(0, 5, 3);
   ctrl.enable = 1'b0;
   start();
   preload_open(bank, 1);
   push(1'b0, 1, bank, 2, 0, 1'b0);
-  for (int n = 1; n < 7; n++) begin
+  for (int n = 1; n < HIT_CAP; n++) begin
     push(1'b0, 0, bank, 1, n, 1'b0);
   end
   wait_fifo();
   ctrl.enable <= 1'b1;
-  miss_cycle = -1;
-  last_hit   = -1;
-  for (int n = 0; n < 200; n++) begin
-    @(posedge clk);
-    if (row_grant.valid && miss_cycle < 0) begin
-      miss_cycle = cycle;
-    end
-    if (col_grant.valid && ent[slot_of(col_grant.is_write, int'(col_grant.entry))].row == 1) begin
-      last_hit = cycle;
-    end
-  end
-  check(miss_cycle > last_hit && last_hit > 0, "miss served before the queued hits");
+  hits_before_pre(bank, 150, hits);
+  check(hits == HIT_CAP - 1, $sformatf("miss precharged after %0d of %0d hits", hits, HIT_CAP - 1));
+  drain(500);
 
-  // A starving miss takes the bank while hits keep arriving
-  dom_cfg[1].starve <= 16'd30;
-  miss_cycle = -1;
-  for (int n = 0; n < 300; n++) begin
-    if (n < 250 && count_dom(1'b0, 0) < 12) begin
-      push(1'b0, 0, bank, 2, n % 64, 1'b0);
-    end
-    if (n == 20) begin
-      push(1'b0, 1, bank, 4, 0, 1'b0);
-    end
-    @(posedge clk);
-    if (row_grant.valid && !row_grant.is_act && miss_cycle < 0) begin
-      miss_cycle = n - 20;
-    end
+  ctrl.enable <= 1'b0;
+  run_cycles(4);
+  preload_open(bank, 1);
+  push(1'b0, 1, bank, 2, 0, 1'b0);
+  for (int n = 1; n <= 2 * HIT_CAP; n++) begin
+    push(1'b0, 0, bank, 1, n, 1'b0);
   end
-  check(miss_cycle > 25 && miss_cycle < 100, $sformatf(
-        "starving miss precharged after %0d cycles", miss_cycle));
+  wait_fifo();
+  ctrl.enable <= 1'b1;
+  hits_before_pre(bank, 200, hits);
+  check(hits == HIT_CAP, $sformatf("miss precharged after %0d of %0d hits", hits, 2 * HIT_CAP));
+  drain(500);
+
+  ctrl.enable <= 1'b0;
+  run_cycles(4);
+  preload_open(bank, 1);
+  for (int n = 0; n < 2 * HIT_CAP; n++) begin
+    push(1'b0, 0, bank, 1, n, 1'b0);
+  end
+  wait_fifo();
+  ctrl.enable <= 1'b1;
+  run_cycles(10);
+  push(1'b0, 1, bank, 2, 0, 1'b0);
+  fork
+    hits_before_pre(bank, 200, hits);
+    for (int n = 0; n < 150; n++) begin
+      if (count_dom(1'b0, 0) < 2 * HIT_CAP) begin
+        push(1'b0, 0, bank, 1, 2 * HIT_CAP + n % 40, 1'b0);
+      end
+      @(posedge clk);
+    end
+  join
+  check(hits == HIT_CAP, $sformatf(
+        "miss precharged after %0d hits that kept arriving", hits));
   drain(1000);
 endtask
 
