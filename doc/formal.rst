@@ -250,6 +250,12 @@ into ``hz_sched_grant``. On the revision with that move ``sched:prove`` (122 s),
 (215 s) and ``sched:wait3`` (289 s, at a lighter load) were rerun and passed. The other scheduler
 tasks and the scheduler harness simulation were not rerun.
 
+The pair order and the hit cap of the scheduler (Scheduler, section 3.1) and the timing input that
+``a_starve_bound`` reads were added after all of these runs. The harness ties that input to the
+reset timing set. On the revision with them ``sched:wait`` (246 s), ``sched:prove`` (40 s) and the
+scheduler harness simulation (40 runs, 60 s) were rerun one at a time beside other work and passed.
+No other scheduler task was rerun on it.
+
 The harness simulations of section 5 passed on the revision before that move (``alert_rfm``
 212 s, ``sched`` 661 s, longest cooperative wait 42 cycles on the default harness). No single run of the whole set was
 made on this revision before the run below.

@@ -697,3 +697,10 @@ Maintenance commands on the issued bus and ``i_interval_start`` are not driven b
 register slack at the slow corner before placement (Synthesis and timing, section 2). The head
 register and the kept banks of stage 2 (section 7.1) are kept off the pick paths of stage 2, which
 read the kept banks from registers with one bank lookup per entry beside the existing masks.
+
+The pair order (section 3.1) compares the domain and bank of every read with those of every write,
+64 by 32 comparisons of 10 bits, and reads the order matrix of ``hz_sched_head``. Its result enters
+only the stage 1 registers and the live summaries, so stage 2 is unchanged. The hit cap adds 64
+counters of 4 bits, read from registers, and a per-bank miss summary of each queue beside the hit
+summaries. Neither has been synthesized yet, so the figures above are those of the scheduler
+without them.
