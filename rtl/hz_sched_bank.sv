@@ -183,10 +183,11 @@ module hz_sched_bank
   assign o_hit_multi = i_rd_hit_multi | i_wr_hit_multi | (i_rd_hit & i_wr_hit);
 
   // A row that has taken HIT_CAP column commands while a miss of the current
-  // direction waited in its bank is closed for that miss like a head's bank
-  assign miss_cur = i_write_mode ? i_wr_miss : i_rd_miss;
+  // direction waited in its bank is closed for that miss like a head's bank.
   // The column grant of this cycle counts already, so that no hit past the
-  // cap is offered to stage 2
+  // cap is offered to stage 2.
+  assign miss_cur = i_write_mode ? i_wr_miss : i_rd_miss;
+
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       capped[b] = (int'(hit_count_r[b]) == HIT_CAP) ||

@@ -165,7 +165,6 @@ module hz_sched_head
     end
   end
 
-  // The head keeps its rights over the older entries of its pair
   always_comb begin
     wq_pair_hold = '0;
     for (int r = 0; r < RQ_DEPTH; r++) begin
@@ -175,6 +174,7 @@ module hz_sched_head
     end
   end
 
+  // The head keeps its rights over the older entries of its pair
   assign o_rq_pair_hold = rq_pair_hold & ~rq_head_r;
   assign o_wq_pair_hold = wq_pair_hold & ~wq_head_r;
 
