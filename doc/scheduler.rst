@@ -27,7 +27,7 @@ The unit is split as follows.
      - Stage 2 of both queues, the row pick across the queues, grant registers
    * - ``hz_sched_bank``
      - Per-bank permissions for the issue cycle, in-flight masks of bus cycles t and t+1, the
-       four-activate window
+       four-activate window, the hit cap
    * - ``hz_sched_elig``
      - Stage 1 of one queue: per-bank hit summaries, per-entry candidates and classes, queue
        summaries for direction and credit
@@ -36,8 +36,8 @@ The unit is split as follows.
    * - ``hz_sched_pick``
      - Highest class, then the oldest entry by the age matrix, as one-hot and index
    * - ``hz_sched_head``
-     - Head of the starving entries across both queues, its successor, and the banks that stage 2
-       keeps for them
+     - Head of the starving entries across both queues, its successor, the banks that stage 2
+       keeps for them, and the age order of each (domain, bank) pair across the queues
    * - ``hz_sched_dir``
      - Read and write direction
    * - ``hz_sched_credit``
@@ -88,22 +88,41 @@ entry's bank and the rank of that bank.
      - Conditions
    * - Column
      - pending, row hit, same-block order met, entry of the current direction, ``i_bank_ready.rd``
-       (``.wr``), bank open, no column block on the rank, no bank block, the head not taking the
-       bank, not masked in flight
+       (``.wr``), bank open, no column block on the rank, no bank block, neither the head nor the
+       hit cap taking the bank, not masked in flight
    * - ACT
      - pending, bank closed by the entry's own state and by ``i_bank_open``, not throttled,
        ``i_bank_ready.act``, ``i_act_stop`` low, no ACT block on the rank, no bank block, not masked in
-       flight, and the entry is the head if the bank is the head's
+       flight, the entry is the head if the bank is the head's, and the pair order
    * - PRE
      - pending, row miss, not throttled, ``i_bank_ready.pre``, no ACT or column block on the rank, no
-       bank block, no column or row command to the bank in flight, the row-hit-first rule, and the
-       bank does not hold the row of a head that hits
+       bank block, no column or row command to the bank in flight, the row-hit-first rule, the
+       bank does not hold the row of a head that hits, and the pair order
 
 The row-hit-first rule lets a PRE through only when the bank holds no pending hit of the current
-direction, or when the head (section 7) is a miss in that bank and activations are not blocked. The
-head then masks the column candidates of its bank, so the two slots of one cycle never meet on a
-bank. Other starving entries follow the row-hit-first rule like any entry, so two starving misses to
-different rows can never precharge each other's row in turn.
+direction, when the head (section 7) is a miss in that bank, or when the hit cap is reached, and in
+the last two cases only while activations are not blocked. The head or the cap then masks the
+column candidates of the bank, so the two slots of one cycle never meet on a bank. Other starving
+entries follow the row-hit-first rule like any entry.
+
+The hit cap limits the hits that an open row serves ahead of a waiting miss. A counter per bank
+counts the column grants to the bank in which a miss of the current direction was waiting in it,
+and every row grant to the bank clears it. A miss waits when it is pending, not throttled and not
+held by the pair order. Once the count reaches ``HIT_CAP`` = 8, the grant of the cycle included,
+the bank's PRE is let through for as long as a miss waits, unless the bank holds the row of a head
+that hits. Without the cap, a domain that keeps hits to one row queued would hold the row against
+the misses of every other domain in that bank until they starve. Each PRE of the cap follows at
+least ``HIT_CAP`` served column commands, so misses to different rows cannot close each other's
+rows without progress.
+
+The pair order keeps the requests of one domain to one bank in age order across the two queues. An
+entry's row command is held while an older entry of the same domain and bank in the other queue is
+pending and either hits or needs an ACT and is not throttled. Otherwise a younger read could close
+an older write's row, or take the single ACT of the pair's budget at each release, because the
+row pick prefers the current direction. The relation between the queues is read from the order
+matrix of section 7.1, with an entry that enters in the same cycle as the younger. The head is never
+held, and an entry held by the pair order is stuck (section 5), so it moves no trigger and holds
+back no activation credit.
 
 Stage 2 drops a PRE or an ACT of these candidates that would close the row or take the closed bank
 of an entry that can be the head in the grant cycle (section 7.1).
@@ -225,8 +244,8 @@ the direction is read and nothing is granted.
 
 The triggers count only live entries. An entry is live when it is pending, its same-block order is
 met, and it is not stuck. It is stuck when it is throttled and not a row hit, when its rank has a
-column block or its bank a bank block, or when it needs an ACT while ``i_act_stop`` or the rank's
-ACT block is high. The write count is the number of pending write entries that are not stuck.
+column block or its bank a bank block, or when it is not a row hit and ``i_act_stop``, the rank's
+ACT block or the pair order (section 3.1) holds its row command. The write count is the number of pending write entries that are not stuck.
 Throttled writes therefore move no trigger.
 
 A domain is at its write cap when ``i_wr_dom_at_cap`` is set for it, or when its pending writes plus
@@ -432,7 +451,8 @@ opened to another row by a command on the bus in that cycle, and section 7.2 cou
 ---------
 
 The oldest pending request of domain d is served within the bound below, in cycles. Each DRAM rule
-is rounded up to whole cycles, and the values are those of the reset timing set.
+is rounded up to whole cycles and taken from the live timing registers. The values shown are those
+of the reset timing set.
 
 .. code-block:: text
 
@@ -478,8 +498,11 @@ its own ENTRY is not spent otherwise. The waiting entry is therefore served with
 START + (RQ_DEPTH + WQ_DEPTH) * ENTRY cycles of starving.
 
 At the reset values the service term LAG + START + (RQ_DEPTH + WQ_DEPTH) * ENTRY + MAINT + ABO is
-6277 cycles, so the bound is 7301 cycles for the default threshold of 1024. ``a_starve_bound`` in
-``hz_sched`` checks it per domain in simulation, from the cycle in which the entry is pending.
+6277 cycles, so the bound is 7301 cycles for the default threshold of 1024. With every timing
+register at its largest legal value (Hazelton-DMC interface specification, section 6.3) it is
+127,973 cycles. ``a_starve_bound`` in ``hz_sched`` checks the bound per domain in simulation, from
+the cycle in which the entry is pending. It computes the service term from ``i_timing``, an input
+that only the assertion reads, and holds each wait to the largest term seen during that wait.
 
 The terms are upper bounds. The DRAM rules of ROW and TURN are added to the pipeline cycles,
 although stage 1 waits for the previous command and for the rule at the same time. A new head that
@@ -497,7 +520,9 @@ every cycle in which it is throttled and holds it in every cycle in which its ra
 blocked.
 
 An entry whose same-block order is not met cannot be the head. Its wait also contains the service
-of the older entry of its block that it waits for, which is bounded by that entry's own domain.
+of the older entry of its block that it waits for, which is bounded by that entry's own domain. The
+same holds for an entry whose row command the pair order holds. The older entry of its pair is of
+the same domain and is served first.
 
 The scheduler harness of the formal verification document counts the wait of a starving entry in
 cooperative cycles only, in which every bank is ready for every command that its state allows and
@@ -572,9 +597,11 @@ model at nCK precision. It derives readiness from that model for the bus three c
 the grants through an issue stage model back onto the issued bus, and checks every command on the
 bus against the timing rules, the bank state and the blocks. It also checks every grant (pending,
 row hit, same-block order, direction, nothing granted twice, throttle, blocks, maintenance
-reservation, enable), auto-precharge against the hits of the stage 1 cycle, row-hit-first, and the
-wait of every entry against a service bound of its own, the threshold plus, for every entry of the
-harness, the cycles of a write, a precharge and an activation rounded up plus 4, plus 94 cycles.
+reservation, enable), auto-precharge against the hits of the stage 1 cycle, row-hit-first (a PRE
+with queued hits of the current direction only for a starving miss or after ``HIT_CAP`` column
+grants to the row), and the wait of every entry against a service bound of its own, the threshold
+plus, for every entry of the harness, the cycles of a write, a precharge and an activation rounded
+up plus 4, plus 94 cycles.
 That figure is an independent estimate, not the bound of section 7.2. Each test runs on seeds 1
 and 2.
 
@@ -602,7 +629,8 @@ and 2.
      - three hits to one row (one RDA), a read hit beside a queued write hit (no RDA)
      - pass
    * - row_hit_first
-     - a miss waits for the queued hits, a starving miss takes the bank while hits keep arriving
+     - a miss waits for seven queued hits, takes the bank after eight of sixteen queued hits,
+       and after eight hits while hits keep arriving
      - pass
    * - head_row_kept
      - a read hit becomes the head in the cycles after the write head that opened its row is
@@ -651,6 +679,19 @@ and 2.
    * - disable
      - no grant while ``ctrl.enable`` is 0, service after it is set
      - pass
+   * - pair_order
+     - a write queued ahead of eight reads of its pair, with one ACT per interval of 200 cycles,
+       takes the first ACT and is served in the first interval, then one read per interval; a
+       read queued ahead of writes of its pair takes the bank's ACT in a write turn
+     - pass
+   * - starve_bound_live
+     - every timing register at its largest legal value, one read whose bank is held not ready
+       for 9,000 cycles; the service term of ``a_starve_bound`` equals the formula of section 7.2
+       and the assertion stays quiet
+     - pass
+   * - starve_bound_reset
+     - the same read at the reset timing for 7,400 cycles; ``a_starve_bound`` must fire (seed 1)
+     - pass
 
 Maintenance commands on the issued bus and ``i_interval_start`` are not driven by the testbench.
 
@@ -661,3 +702,10 @@ Maintenance commands on the issued bus and ``i_interval_start`` are not driven b
 register slack at the slow corner before placement (Synthesis and timing, section 2). The head
 register and the kept banks of stage 2 (section 7.1) are kept off the pick paths of stage 2, which
 read the kept banks from registers with one bank lookup per entry beside the existing masks.
+
+The pair order (section 3.1) compares the domain and bank of every read with those of every write,
+64 by 32 comparisons of 10 bits, and reads the order matrix of ``hz_sched_head``. Its result enters
+only the stage 1 registers and the live summaries, so stage 2 is unchanged. The hit cap adds 64
+counters of 4 bits, read from registers, and a per-bank miss summary of each queue beside the hit
+summaries. Neither has been synthesized yet, so the figures above are those of the scheduler
+without them.

@@ -27,9 +27,10 @@ module hz_sched_elig
   input logic [NUM_DOMAINS-1:0] i_dom_weight_ok,
   input logic [NUM_DOMAINS-1:0] i_dom_act_credit,
 
-  // Per-bank hit summaries of this queue
+  // Per-bank hit and miss summaries of this queue
   output logic [NUM_BANKS-1:0] o_bank_hit,
   output logic [NUM_BANKS-1:0] o_bank_hit_multi,
+  output logic [NUM_BANKS-1:0] o_bank_miss,
 
   // Per-bank permissions for the issue cycle
   input logic [NUM_BANKS-1:0] i_bank_col_ok,
@@ -41,6 +42,9 @@ module hz_sched_elig
   // Oldest starving entry, and banks that only it may activate
   input logic [    DEPTH-1:0] i_head,
   input logic [NUM_BANKS-1:0] i_head_act_only,
+
+  // Row commands held for an older entry of the pair in the other queue
+  input logic [DEPTH-1:0] i_pair_hold,
 
   // Entry and domain summaries for direction, credit and the head
   output logic [      DEPTH-1:0] o_avail,
@@ -70,6 +74,7 @@ module hz_sched_elig
 
   logic [NUM_BANKS-1:0] bank_dec       [      DEPTH];
   logic [NUM_BANKS-1:0] hit_dec        [      DEPTH];
+  logic [NUM_BANKS-1:0] miss_any;
   logic [NUM_BANKS-1:0] tree_any       [   2*LEAVES];
   logic [NUM_BANKS-1:0] tree_multi     [   2*LEAVES];
   logic [    DEPTH-1:0] avail;
@@ -127,6 +132,17 @@ module hz_sched_elig
   assign o_bank_hit       = tree_any[1];
   assign o_bank_hit_multi = tree_multi[1];
 
+  // Misses that may precharge their bank, for the cap on hits ahead of them
+  always_comb begin
+    miss_any = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      miss_any = miss_any | (bank_dec[i] & {NUM_BANKS{i_entry[i].pending && i_entry[i].row_miss &&
+                                                      !i_entry[i].throttle && !i_pair_hold[i]}});
+    end
+  end
+
+  assign o_bank_miss = miss_any;
+
   // ===========================================================================
   // Per-entry eligibility
   // ===========================================================================
@@ -144,7 +160,7 @@ module hz_sched_elig
 
       // A closed bank of the head opens only at the head's row
       row_act_nxt[i] = !i_entry[i].row_miss;
-      row_cand_nxt[i] = i_entry[i].pending && !i_entry[i].throttle &&
+      row_cand_nxt[i] = i_entry[i].pending && !i_entry[i].throttle && !i_pair_hold[i] &&
                         ((closed && i_bank_act_ok[i_entry[i].bank] &&
                           (i_head[i] || !i_head_act_only[i_entry[i].bank])) ||
                          (i_entry[i].row_miss && i_bank_pre_ok[i_entry[i].bank]));
@@ -155,10 +171,11 @@ module hz_sched_elig
       auto_pre_nxt[i] = !i_bank_hit_multi[i_entry[i].bank];
       starving[i] = i_entry[i].starving;
 
-      // Throttled misses and maintenance blocks do not count as waiting work
+      // Throttled misses, maintenance blocks and row commands held for an older
+      // entry of the pair do not count as waiting work
       stuck = (i_entry[i].throttle && !i_entry[i].row_hit) || i_col_block[rank] ||
               i_bank_block[i_entry[i].bank] ||
-              (!i_entry[i].row_hit && (i_act_stop || i_act_block[rank]));
+              (!i_entry[i].row_hit && (i_act_stop || i_act_block[rank] || i_pair_hold[i]));
       avail[i] = i_entry[i].pending && !stuck;
       live[i] = avail[i] && i_entry[i].order_ok;
       row_live[i] = live[i] && !i_entry[i].row_hit && !i_bank_row_wait[i_entry[i].bank];

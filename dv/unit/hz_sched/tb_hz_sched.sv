@@ -12,6 +12,8 @@ module tb_hz_sched;
   localparam longint NEVER = -100000;
   localparam int HIST = 8;
   localparam int NUM_DOM_USE = 4;
+  // Column commands that an open row may take ahead of a waiting miss
+  localparam int HIT_CAP = 8;
 
   // Timing set in nCK
   localparam longint T_RCD = longint'(TIMING_RESET.t_rcd);
@@ -110,6 +112,7 @@ module tb_hz_sched;
   longint                        t_rd_rk          [       NUM_RANKS];
   longint                        t_wr_rk          [       NUM_RANKS];
   longint                        act_hist         [       NUM_RANKS] [        4];
+  int                            cols_since_row   [       NUM_BANKS];
 
   // Throttle per (domain, bank), block windows, and which cycle each block began
   bit                            throttle_pair    [     NUM_DOMAINS] [NUM_BANKS];
@@ -156,6 +159,7 @@ module tb_hz_sched;
   int                            rd_free_max;
   bit                            free_ready;
   bit                            force_cap        [     NUM_DOMAINS];
+  int                            slow_bank;
   int                            backlog_target   [     NUM_DOMAINS];
 
   // ===========================================================================
@@ -165,6 +169,7 @@ module tb_hz_sched;
   logic                          rst_n;
   ctrl_cfg_t                     ctrl;
   dom_cfg_t                      dom_cfg          [     NUM_DOMAINS];
+  timing_cfg_t                   timing;
   entry_t                        rq_entry         [        RQ_DEPTH];
   entry_t                        wq_entry         [        WQ_DEPTH];
   logic        [   RQ_DEPTH-1:0] rq_older         [        RQ_DEPTH];
@@ -191,6 +196,7 @@ module tb_hz_sched;
     .i_rst_n         (rst_n),
     .i_ctrl          (ctrl),
     .i_dom_cfg       (dom_cfg),
+    .i_timing        (timing),
     .i_rq_entry      (rq_entry),
     .i_wq_entry      (wq_entry),
     .i_rq_older      (rq_older),
@@ -280,6 +286,7 @@ module tb_hz_sched;
       t_pre[b]     = NEVER;
       t_rd[b]      = NEVER;
       t_wr[b]      = NEVER;
+      cols_since_row[b] = 0;
     end
     for (int g = 0; g < NUM_RANKS * NUM_BG; g++) begin
       t_act_bg[g] = NEVER;
@@ -488,6 +495,7 @@ module tb_hz_sched;
       end
       ent[k].granted = 1'b1;
       grant_order.push_back(k);
+      cols_since_row[b]++;
     end
 
     if (row_grant.valid) begin
@@ -511,13 +519,14 @@ module tb_hz_sched;
       if (cycle >= 2 && !row_grant.is_act) begin
         int hits;
         hits = snap[s].mode ? snap[s].hits_wr[b] : snap[s].hits_rd[b];
-        if (hits != 0 && !snap[s].starve_miss[b]) begin
+        if (hits != 0 && !snap[s].starve_miss[b] && cols_since_row[b] < HIT_CAP) begin
           fail($sformatf("PRE of bank %0d with %0d queued hits", b, hits));
         end
       end
       if (row_grant.is_act) begin
         act_order.push_back(k);
       end
+      cols_since_row[b] = 0;
     end
   endfunction
 
@@ -842,7 +851,8 @@ module tb_hz_sched;
       r = rank_of(ent[k].bank);
       if (ent[k].valid && (throttled(
           k
-        ) || col_block[r] || act_block[r] || act_stop || bank_block[ent[k].bank])) begin
+        ) || col_block[r] || act_block[r] || act_stop || bank_block[ent[k].bank] ||
+          ent[k].bank == slow_bank)) begin
         ent[k].wait_from = cycle + 1;
       end
     end
@@ -921,6 +931,14 @@ module tb_hz_sched;
       end
       bank_open_vec[b]  <= bank_open[b];
     end
+
+    // A bank held not ready, as a DRAM with long timing would
+    if (slow_bank >= 0) begin
+      bank_ready.act[slow_bank] <= 1'b0;
+      bank_ready.pre[slow_bank] <= 1'b0;
+      bank_ready.rd[slow_bank]  <= 1'b0;
+      bank_ready.wr[slow_bank]  <= 1'b0;
+    end
   endfunction
 
   // ===========================================================================
@@ -973,6 +991,8 @@ module tb_hz_sched;
     ctrl.wq_low         = 6'd8;
     ctrl.rd_idle        = 16'd64;
     ctrl.wr_full_margin = 6'd4;
+    timing              = TIMING_RESET;
+    slow_bank           = -1;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       dom_cfg[d]        = DOM_CFG_RESET;
       force_cap[d]      = 1'b0;
