@@ -314,9 +314,10 @@ class order_tests;
     iso_budget_limit[0] = 1;
     row_cycle = perf_cycles_of(perf_max(cfg_timing.t_rc, cfg_timing.t_ras + cfg_timing.t_rp));
 
-    // Latency from the falling edge of the request to its ACT on an idle bus
+    // Latency from the falling edge of the request to its ACT on an idle bus,
+    // taken after the post-reset quiet time and PREA
     test_phase = "calibration";
-    clocks(20);
+    wait_cycle(400);
     from = cycle;
     iso.iso_read_at(cycle, 2, make_addr(1, 7, 3, 50, 0), 40);
     iso.iso_wait_act(int'({1'b1, 3'd7, 2'd3}), 16'd50, from, 200, index);
@@ -561,6 +562,8 @@ class order_tests;
              name, real'(attacked[0]) / real'(window), perf_win_rd[0], perf_win_wr[0],
              perf_win_acts[0], perf_win_episodes);
     perf_print_breakdown({name, " attacked"});
+    $display("%s: worst read wait of the victims %0d, %0d and %0d cycles", name, perf_worst(1, 0),
+             perf_worst(2, 0), perf_worst(3, 0));
     check(perf_win_rd[0] + perf_win_wr[0] != 0, "the attacker was not served in the window");
     check(keep >= PERF_KEEP_TARGET, $sformatf(
           "%s: victim bandwidth: expected at least %0.2f of unattacked, seen %0.3f", name,
