@@ -361,3 +361,89 @@ the same columns as section 1.
      - Top-level ``mix_modes`` seeds 202 and 203 (fail with the old checker), the maintenance,
        periodic and mixed test lists, and a copy with a planted late RFM in which the checker
        fires.
+   * - L8
+     - high
+     - A domain at its activation budget keeps single reads to many rows of one bank queued and
+       then writes one beat to another row of that bank. At every boundary the read and the write
+       are released together, the read queue wins the row pick, and the write is held again, so
+       it is never performed although its B has returned.
+     - Within a pair, a younger entry sends no ACT or PRE while an older entry of the pair in the
+       other queue has its row open or needs an unthrottled ACT (Scheduler, section 3.1).
+     - Top-level ``order_held_write`` seeds 1 and 2, unit ``hz_sched`` ``pair_order`` (both fail
+       on the design before the fix).
+   * - L9
+     - high
+     - A demand episode is in force when periodic mode takes effect. The grid's scheduled RFMabs
+       never leave the gap that the end check needed, so the episode never ends and no ACT
+       reaches the bus again.
+     - Only the episode's own RFMabs move its end check (Refresh, RFM and ALERT Back-Off, section
+       3.3), reported per rank by the sequencers.
+     - Top-level ``limits_switch_episode`` seeds 1 to 3, unit ``hz_refresh`` ``t_switch_end``,
+       ``prd_switch_periodic`` seeds 1 to 6.
+   * - L10
+     - high
+     - A pair reaches its budget with an ACT four cycles before a boundary. The set pulse arrives
+       in the boundary cycle and was taken as the new interval's, so the pair stayed throttled for
+       the whole new interval and new entries of the pair disagreed with the records of
+       dependants.
+     - The interval clear wins over a set in the boundary cycle for an entry's own throttle, its
+       record of its dependant's pair and a new entry.
+     - Top-level ``budget_edge_sweep`` and ``budget_edge_random`` seeds 1 and 2, unit
+       ``hz_req_queue`` ``boundary`` and ``boundary_dep``, assertions ``a_dep_pair_agrees_rd`` and
+       ``a_dep_pair_agrees_wr``.
+   * - L11
+     - high
+     - A rank was a refresh start candidate inside its own tRFC1 window while the other rank had
+       to wait for it, so one rank served its debt and its pull-ins while the other passed P + 1.
+       A T_RFC1 or T_RFCSB of 0 wrapped the window counter to 1023 cycles.
+     - The forced, urgent and alternating order is taken before the other rank's window is
+       checked, and a zero tRFC leaves no window (Refresh, RFM and ALERT Back-Off, section 2).
+     - Top-level ``limits_ref_order`` seeds 1 to 6, unit ``hz_refresh`` ``t_ref_order``,
+       ``t_ref_catchup``, ``t_ref_zero_rfc`` and ``t_ref_zero_rfc_sb``.
+   * - L12
+     - high
+     - An attacker keeps many bursts to one row outstanding, so row-hit-first keeps its row open
+       and the victims' reads to that bank wait until they starve. A held entry's starvation wait
+       ran on while it was held, so writes released at a boundary turned starving at once.
+     - An open row that has served 8 column commands while a miss of the current direction waits
+       in its bank may be closed for that miss (Scheduler, section 3.1). A held entry's wait
+       restarts when it is released (Scheduler, section 7.2). Long write-cap turns of writes that
+       all miss in one bank are not changed.
+     - Top-level ``attack_bursts`` seeds 1 and 2 (pass), ``attack_writes`` seeds 1 and 2 (fail,
+       listed as known issues), unit ``hz_req_queue`` ``starve_restart``.
+   * - L13
+     - medium
+     - A long write burst to rank 1 was taken 21 cycles before rank 1's first period start,
+       because its time left treated period 0 of rank 1 as a whole period.
+     - The time left counts to the rank's next period start, with period 0 of rank 1 ending at
+       floor(P / 2) (Hazelton-DMC interface specification, section 3.4).
+     - Top-level ``limits_burst_rank1``, unit ``hz_axi_front`` ``t_period_room`` in both builds.
+   * - L14
+     - medium
+     - Two simulation assertions stopped legal runs: ``a_starve_bound`` took its DRAM terms from
+       the reset timing, and ``a_request_pair`` allowed a drain request at most 36 cycles after
+       the arm, which stop bounds of 38 to 63 exceed.
+     - ``a_starve_bound`` takes the bound of the live timing registers, and ``a_request_pair``
+       expects the drain request exactly max(B, 2) - 1 cycles after the arm.
+     - Top-level ``limits_timing_max`` seeds 1 and 2 and ``limits_stop_bound`` seeds 1 and 2, unit
+       ``hz_sched`` ``starve_bound_live``, unit ``hz_prac`` ``t_evt_long_stop``.
+   * - L15
+     - medium
+     - In the small build SCHED and DOM_CAPS read back with their fields moved, the top's
+       ``a_apb_error`` expected PSLVERR for domains 8 to 15, and long write bursts took the full
+       build's rank bit.
+     - Register words are packed field by field at their map positions in both builds, the
+       assertion follows the alias rule of Synthesis and timing, section 3, and the rank bit is
+       the build's own.
+     - Small-build top-level ``small_regs``, ``small_dom_alias`` and ``small_long_burst``, unit
+       runs ``hz_csr_small`` (``field_places``) and ``hz_axi_front_small`` (``t_rank_bit``), and
+       ``make lint`` of the small build.
+   * - L16
+     - medium
+     - The unit layouts give every port 600 ps of input and output delay, which does not add up
+       on the read allocation path, combinational from ``hz_req_queue`` through ``hz_axi_front``
+       back into ``hz_req_queue``, and hold between units was checked by no run.
+     - ``make pnr`` places the whole small build, builds its clock tree and times it at both
+       corners with placement parasitics, so paths through several units and hold between units
+       are checked on one clock tree.
+     - Placement step of ``make pnr`` (``syn/place_timing.tcl``, Synthesis and timing, section 4).
