@@ -10,8 +10,18 @@ longint signed                 prd_ar_cycles[NUM_DOMAINS][$];
 longint signed                 prd_alert_falls[$];
 longint signed                 prd_alert_rises[$];
 bit                            prd_alert_prev = 1'b1;
+// Read column commands on slot 0: cycle, bank and domain
+longint signed                 prd_rd_cycle[$];
+int                            prd_rd_bank[$];
+int                            prd_rd_domain[$];
 
 always @(posedge clk) begin
+  if (prd_quota != null && rst_n && cmd0_valid === 1'b1 && cmd0_trace_valid &&
+      is_read_cmd(cmd_e'(cmd0_type))) begin
+    prd_rd_cycle.push_back(cycle);
+    prd_rd_bank.push_back(int'({cmd0_rank, cmd0_bg, cmd0_ba}));
+    prd_rd_domain.push_back(int'(cmd0_trace_domain));
+  end
   if (prd_quota != null && rst_n && cmd1_valid === 1'b1) begin
     if (cmd_e'(cmd1_type) == CMD_ACT && cmd1_trace_valid)
       prd_quota.on_act(cycle, int'(cmd1_trace_domain), int'({cmd1_rank, cmd1_bg, cmd1_ba}));
@@ -161,6 +171,38 @@ class prd_tests;
     if (prd_quota.errors == 0) return 1;
     test_error($sformatf("quota model: %s", prd_quota.messages[0]));
     return 0;
+  endfunction
+
+  // ACTs of a pair before cycle last_start that served a read of the pair before
+  // the bank's next ACT. Another domain's miss may close an opened row first
+  // (Scheduler, section 3.1), and such an ACT served nothing.
+  function int served_acts(int domain, int bank, longint signed last_start);
+    int served;
+    served = 0;
+    foreach (maint_cmds[i]) begin
+      longint signed next;
+      if (maint_cmds[i].cycle >= last_start) break;
+      if (maint_cmds[i].cmd != CMD_ACT || !maint_cmds[i].traced ||
+          maint_cmds[i].domain != domain ||
+          bank_of(maint_cmds[i].rank, maint_cmds[i].bg, maint_cmds[i].ba) != bank) continue;
+      next = -1;
+      for (int j = i + 1; j < maint_cmds.size(); j++) begin
+        if (maint_cmds[j].cmd == CMD_ACT &&
+            bank_of(maint_cmds[j].rank, maint_cmds[j].bg, maint_cmds[j].ba) == bank) begin
+          next = maint_cmds[j].cycle;
+          break;
+        end
+      end
+      foreach (prd_rd_cycle[k]) begin
+        if (prd_rd_cycle[k] <= maint_cmds[i].cycle) continue;
+        if (next >= 0 && prd_rd_cycle[k] > next) break;
+        if (prd_rd_bank[k] == bank && prd_rd_domain[k] == domain) begin
+          served++;
+          break;
+        end
+      end
+    end
+    return served;
   endfunction
 
   function void reset_model();
@@ -956,24 +998,25 @@ class prd_tests;
           "a setting had no ACT judged by the quota model");
 
     // The backlogged pairs get their allowance in every period whose rules
-    // are decided, until the backlog runs out
+    // are decided, until the backlog runs out. The backlog left at a period
+    // start counts the reads not yet served by an ACT of the pair.
     for (int r = 0; r < NUM_RANKS; r++) begin
-      int unsigned   taken;
+      int served;
       tb_ref_quota_pkg::tb_quota_cfg c;
-      taken = 0;
       for (longint signed k = prd_quota.period_of(r, arrival); prd_quota.start_of(r, k) < cycle;
            k++) begin
-        int unsigned want;
+        int want;
         if (k > prd_quota.period_of(r, arrival) &&
             prd_quota.rules(r, k, prd_quota.start_of(r, k), c) == 1) begin
-          want = prd_quota.allowance(CHANGE_DOMAIN, bank[r], k);
-          if (want > CHANGE_READS - taken) want = CHANGE_READS - taken;
+          served = served_acts(CHANGE_DOMAIN, bank[r], prd_quota.start_of(r, k));
+          want = int'(prd_quota.allowance(CHANGE_DOMAIN, bank[r], k));
+          if (want > CHANGE_READS - served) want = CHANGE_READS - served;
           expect_acts("quota change", CHANGE_DOMAIN, bank[r], k, want);
         end
-        taken += prd_quota.acts(CHANGE_DOMAIN, bank[r], k);
       end
-      check(taken == CHANGE_READS, $sformatf("rank %0d: %0d of the %0d backlog reads activated", r,
-                                             taken, CHANGE_READS));
+      served = served_acts(CHANGE_DOMAIN, bank[r], cycle + 1);
+      check(served == CHANGE_READS, $sformatf("rank %0d: %0d of the %0d backlog reads activated", r,
+                                              served, CHANGE_READS));
     end
 
     csr_read(REG_STATUS, status);
