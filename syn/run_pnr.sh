@@ -3,7 +3,7 @@
 # run_pnr.sh : small-build netlist checks and layout unit by unit
 # =============================================================================
 # Usage: run_pnr.sh WORK_DIR. PNR_UNITS overrides the list of units, and
-# PNR_WHOLE=0 skips the placement of the whole small build.
+# PNR_WHOLE=0 skips the whole small build and lays out the units alone.
 set -uo pipefail
 root="$(cd "$(dirname "$0")/.." && pwd)"
 work="$(mkdir -p "$1" && cd "$1" && pwd)"
@@ -25,30 +25,27 @@ flow() {
 }
 
 # -----------------------------------------------------------------------------
-# Whole small build: synthesis and netlist simulations
-# -----------------------------------------------------------------------------
-mkdir -p "$work/top"
-if flow hz_ddr5_mc "$work/top" synth > "$work/top/flow.log" 2>&1; then
-  bash "$root/syn/gate_sim.sh" \
-    "$work/top/results/asap7/hz_ddr5_mc_small/base/1_2_yosys.v" "$work/top/gate" || status=1
-else
-  echo "FAIL pnr: synthesis of the small build stopped, see $work/top/flow.log"
-  status=1
-fi
-
-# -----------------------------------------------------------------------------
-# Whole small build placed, with its clock tree, timed across unit boundaries
+# Whole small build: synthesis, netlist simulations, and placement with its
+# clock tree timed across unit boundaries
 # -----------------------------------------------------------------------------
 # The unit layouts below take every port at a fixed budget, which does not
 # hold for paths that pass through more than one unit in a cycle, so the
 # clock of the whole build is shown here, with placement parasitics.
 if [ "${PNR_WHOLE:-1}" = 1 ]; then
-  if flow hz_ddr5_mc "$work/top" cts >> "$work/top/flow.log" 2>&1; then
-    flow hz_ddr5_mc "$work/top" HZ_TIMED_STEP=4_cts RUN_SCRIPT="$root/syn/place_timing.tcl" run \
-      > "$work/top/place_timing.rpt" 2>&1
-    python3 "$root/scripts/check_pnr.py" --placed "$work/top/place_timing.rpt" || status=1
+  mkdir -p "$work/top"
+  if flow hz_ddr5_mc "$work/top" synth > "$work/top/flow.log" 2>&1; then
+    bash "$root/syn/gate_sim.sh" \
+      "$work/top/results/asap7/hz_ddr5_mc_small/base/1_2_yosys.v" "$work/top/gate" || status=1
+    if flow hz_ddr5_mc "$work/top" cts >> "$work/top/flow.log" 2>&1; then
+      flow hz_ddr5_mc "$work/top" HZ_TIMED_STEP=4_cts RUN_SCRIPT="$root/syn/place_timing.tcl" \
+        run > "$work/top/place_timing.rpt" 2>&1
+      python3 "$root/scripts/check_pnr.py" --placed "$work/top/place_timing.rpt" || status=1
+    else
+      echo "FAIL pnr: placement of the small build stopped, see $work/top/flow.log"
+      status=1
+    fi
   else
-    echo "FAIL pnr: placement of the small build stopped, see $work/top/flow.log"
+    echo "FAIL pnr: synthesis of the small build stopped, see $work/top/flow.log"
     status=1
   fi
 fi
