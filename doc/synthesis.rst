@@ -173,8 +173,17 @@ the threads. The script does the following:
    Verilator then runs the top-level test ``single_rw`` on the same netlist. Verilator cannot run
    the UDP tables of the cell library, so the flip-flops come from the PDK's ``dff.v`` and from
    ``dv/gate/asap7_dff.v``.
+#. It places the whole small build, builds its clock tree, and times the result at both corners
+   with placement parasitics (``syn/place_timing.tcl``). ``scripts/check_pnr.py --placed``
+   fails on negative setup or hold slack. This run gives the clock of paths that cross unit
+   boundaries, such as the read allocation path from the free count of ``hz_req_queue``
+   through the split pick of ``hz_axi_front`` back into the read entries, and hold between
+   units on one clock tree. ``PNR_WHOLE=0`` skips the first two steps and this one.
 #. It runs the flow to the final layout for each unit, writes ``signoff.rpt`` with
-   ``syn/signoff.tcl`` and checks it with ``scripts/check_pnr.py``.
+   ``syn/signoff.tcl`` and checks it with ``scripts/check_pnr.py``. Each unit takes every port
+   at 600 ps of input and output delay, which does not add up on a path through several units,
+   so the unit layouts show routing, router DRC and the timing inside each unit, and the clock of
+   the whole build is the result of the placement step.
 
 The check fails when a report or one of its sections is missing, and unless every signal net with
 two or more pins carries a wire, the last iteration of the detailed router ends with no DRC
