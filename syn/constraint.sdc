@@ -9,13 +9,15 @@ set_clock_uncertainty 50 [get_clocks core_clk]
 set in_ports  [lsearch -inline -all -not -exact [all_inputs] [get_ports i_clk]]
 set out_ports [all_outputs]
 
-# Port budgets: the upstream fabric and the PHY register both sides
+# Port budgets: the upstream fabric and the PHY register both sides. In a unit
+# layout the same fixed budget stands for the neighbouring units, which does
+# not hold for a path through several units in one cycle, so make pnr times
+# the placed whole small build as well.
 set_input_delay  -max 600 -clock core_clk $in_ports
 set_output_delay -max 600 -clock core_clk $out_ports
 set_output_delay -min 50  -clock core_clk $out_ports
 
-# In a unit layout every input comes from a flop on the same clock tree, but
-# an input delay counts from the ideal edge while the unit's flops see the
+# An input delay counts from the ideal edge while the unit's flops see the
 # propagated clock. The minimum is therefore counted from the clock pin of one
 # of the unit's own flip-flops, which gives the launch its insertion delay at
 # each corner, so that hold repair fixes only real paths. A fixed value cannot
