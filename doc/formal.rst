@@ -218,55 +218,29 @@ pass only when the engine returns a counterexample, and sby then returns 0, whic
 as a pass.
 
 The following table gives the results and wall-clock times at the small build on this revision.
-The tasks were run by ``formal/run.sh`` in groups of one to three beside the builds and layout runs
-of other work on a shared 8-core machine, with a load average of 40 to 48 for most of the time, so
-the times are upper bounds. A BMC depth counts cycles from reset.
+The machine was shared with other work, so the times are upper bounds. A BMC depth counts cycles
+from reset.
 
 ==========================  =======================  ================  =========  ========  ========
 Task                        Properties               Engine            Depth      Result    Time (s)
 ==========================  =======================  ================  =========  ========  ========
-``sched:head_charge``       S6, default harness      abc scorr, bmc3   30         pass      468
-``sched:wait3``             S4, 2 R 1 W, bound 56    abc scorr, bmc3   64         pass      305
-``alert_rfm:cover``         reachability             smtbmc yices      40         pass      290
-``sched:wait3_cover``       a wait of 55 cycles      abc scorr, bmc3   64         not       719
+``sched:head_charge``       S6, default harness      abc scorr, bmc3   30         pass      290
+``sched:wait3``             S4, 2 R 1 W, bound 56    abc scorr, bmc3   64         pass      498
+``alert_rfm:cover``         reachability             smtbmc yices      40         pass      192
+``sched:wait3_cover``       a wait of 55 cycles      abc scorr, bmc3   64         not       1286
                                                                                   reached
-``alert_rfm:bmc_free``      F1, F2, F3, B free       abc scorr, bmc3   40         pass      361
-``sched:wait``              S4, 1 R 1 W, bound 38    abc scorr, pdr    unbounded  pass      75
-``sched:prove``             S1, S2, S3               abc scorr, pdr    unbounded  pass      324
-``sched:head``              S5, default harness      abc scorr, bmc3   step 27    fail      316
-``sched:wait_reach``        S4, 1 R 1 W, bound 20    abc scorr, pdr    step 32    fail as   52
+``alert_rfm:bmc_free``      F1, F2, F3, B free       abc scorr, bmc3   40         pass      132
+``sched:wait``              S4, 1 R 1 W, bound 38    abc scorr, pdr    unbounded  pass      417
+``sched:prove``             S1, S2, S3               abc scorr, pdr    unbounded  pass      75
+``sched:head``              S5, default harness      abc scorr, bmc3   step 27    fail      246
+``sched:wait_reach``        S4, 1 R 1 W, bound 20    abc scorr, pdr    step 32    fail as   21
                                                                                   expected
 ==========================  =======================  ================  =========  ========  ========
 
-The rows of ``sched:head_charge``, ``sched:wait3``, ``sched:wait3_cover``, ``sched:wait`` and
-``sched:head`` are from runs of the harness with the bound of the current scheduler specification
-(LAG, ACT_LOSS and COL_LOSS) and S6, two tasks at a time beside the layout runs of other work at a
-load average of about 17 to 18. ``sched:prove`` and ``sched:wait_reach`` do not depend on the
-bound and were not rerun on that harness. The scheduler harness simulation of section 5 was rerun
-on it and passed its 40 runs (79 s, longest cooperative wait 42 cycles against the bound of 92).
-The other rows are from the earlier runs described below.
-
-The scheduler rows were run before the stage 2 picks and grant registers of ``hz_sched`` were moved
-into ``hz_sched_grant``. On the revision with that move ``sched:prove`` (122 s), ``sched:wait``
-(215 s) and ``sched:wait3`` (289 s, at a lighter load) were rerun and passed. The other scheduler
-tasks and the scheduler harness simulation were not rerun.
-
-The pair order and the hit cap of the scheduler (Scheduler, section 3.1) and the timing input that
-``a_starve_bound`` reads were added after all of these runs. The harness ties that input to the
-reset timing set. On the revision with them ``sched:wait`` (246 s), ``sched:prove`` (40 s) and the
-scheduler harness simulation (40 runs, 60 s) were rerun one at a time beside other work and passed.
-No other scheduler task was rerun on it.
-
-The harness simulations of section 5 passed on the revision before that move (``alert_rfm``
-212 s, ``sched`` 661 s, longest cooperative wait 42 cycles on the default harness). No single run of the whole set was
-made on this revision before the run below.
-
-In the run of ``.ci/run`` on a clean clone of revision 2d1f23f (three jobs beside the other CI
-stages on an 8-core machine), ``make formal`` took 20 minutes of wall-clock time and gave
-``alert_rfm:cover`` 149 s, ``sched:wait3`` 191 s, ``sched:wait`` 68 s, ``alert_rfm:bmc_free``
-146 s, ``sched:wait_reach`` 9 s (counterexample as expected), ``sched:prove`` 82 s, and the
-harness simulations 63 s and 130 s, all passing. ``sched:wait3_cover`` reached its limit of
-1200 s and is reported as known (section 4.2).
+Every row is from the run of ``.ci/run`` on a clean clone of revision 3d609eb, with three jobs
+beside the other CI stages and four layout runs on an 8-core machine. The harness simulations of
+section 5 passed in the same run (``alert_rfm`` 69 s, ``sched`` 204 s). The scheduler harness ties
+the timing input of ``a_starve_bound`` to the reset timing set.
 
 The bank list of the scheduler harness is built from the field widths of ``hz_pkg`` in this
 revision. Before, the fourth bank (rank 1) was written as a 6-bit constant, which the small build
@@ -388,14 +362,16 @@ and one write, and 92 for the default harness. The wait of an entry counts its c
 from the first one in which it is starving up to and including its column grant, and S4 fails
 when the count passes ``WAIT_BOUND``.
 
-The following table gives the S4 tasks on this revision at the small build.
+The following table gives the S4 tasks at the small build, from the run of section 4 except
+``sched:wait_pdr``, which runs only when named and was last run before the pair order and the hit
+cap of the scheduler.
 
 =====================  ========  =====  ================  =========  ==================  ========
 Task                   Entries   Bound  Engine            Depth      Result              Time (s)
 =====================  ========  =====  ================  =========  ==================  ========
-``sched:wait``         1 R, 1 W  38     abc scorr, pdr    unbounded  pass                75
-``sched:wait3``        2 R, 1 W  56     abc scorr, bmc3   64         pass                305
-``sched:wait3_cover``  2 R, 1 W  55     abc scorr, bmc3   64         not reached         719
+``sched:wait``         1 R, 1 W  38     abc scorr, pdr    unbounded  pass                417
+``sched:wait3``        2 R, 1 W  56     abc scorr, bmc3   64         pass                498
+``sched:wait3_cover``  2 R, 1 W  55     abc scorr, bmc3   64         not reached         1286
 ``sched:wait_pdr``     3 R, 2 W  82     abc scorr, pdr    unbounded  not decided         2430
 =====================  ========  =====  ================  =========  ==================  ========
 
@@ -403,9 +379,8 @@ Task                   Entries   Bound  Engine            Depth      Result     
 ``sched:wait3`` checks two reads and one write in two banks with ``ENV_RULES`` set, by BMC to a
 depth of 64 cycles, which exceeds the longest threshold plus the bound (63). An entry enters in
 step 1 at the earliest and starves 4 or 7 cycles later, so every wait that could pass the bound
-from the shortest history after reset lies inside the depth. Of the 295 s of engine time, 280 s
-went to the last frame. The check covers the waits that start within the first 8 cycles after
-reset. A wait that starts after a longer history, for example behind entries and a direction left
+from the shortest history after reset lies inside the depth. The check covers the waits that
+start within the first 8 cycles after reset. A wait that starts after a longer history, for example behind entries and a direction left
 from an earlier stretch, is not checked.
 
 ``sched:wait3_cover`` looks for an entry that has waited 55 cooperative cycles without its grant,

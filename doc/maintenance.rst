@@ -948,8 +948,8 @@ cycles before it for the switch to periodic mode, and not every pair of stop
 bound and offset is run.
 
 The heavy-hitter pipeline of the full size has been timed only before
-placement. ``hz_prac`` meets the clock with +1,559.4 ps in the full-size
-synthesis of revision 89122d9 (Synthesis and timing, section 2), and the small
+placement. ``hz_prac`` meets the clock with +1,478.5 ps in the full-size
+synthesis of revision 8c69ccd (Synthesis and timing, section 2), and the small
 build of ``hz_prac`` passed its layout checks on the final RTL (Synthesis and
 timing, section 4.3). An earlier standalone Yosys and OpenSTA run of ``hz_prac_hh`` at the slow
 corner, with no buffer insertion, showed 0.70 ns of logic after the bank select

@@ -270,22 +270,26 @@ changes as well. ``prd_switch_demand``, ``prd_switch_periodic``, ``prd_mode_traf
 ``quota_switch_p2d``, ``quota_switch_d2p`` and ``quota_mode_traffic`` compare every counter with the
 model, besides their own checks of STALL, EPISODE and RFM against the specification.
 
-The following table gives the top-level runs of the model in ``make test`` of revision 2d1f23f,
+The following table gives the top-level runs of the model in ``make test`` of revision 3d609eb,
 run by ``.ci/run``, every seed of each list.
 
-====================  ====  ====================================================================
-Test list             Runs  Result
-====================  ====  ====================================================================
-``tests_core.list``   40    All pass
-``tests_dep.list``    4     All pass
-``tests_head.list``   1     ``head_pre_race`` fails as listed in ``dv/known_issues.txt``
-``tests_iso.list``    5     All pass
-``tests_maint.list``  26    All pass
-``tests_mix.list``    12    All pass
-``tests_perf.list``   40    All pass
-``tests_prd.list``    26    All pass
-``tests_quota.list``  6     All pass
-====================  ====  ====================================================================
+======================  ====  ==================================================================
+Test list               Runs  Result
+======================  ====  ==================================================================
+``tests_core.list``     40    All pass
+``tests_dep.list``      4     All pass
+``tests_head.list``     2     All pass
+``tests_iso.list``      5     All pass
+``tests_limits.list``   14    All pass
+``tests_maint.list``    26    All pass
+``tests_mix.list``      14    All pass
+``tests_order.list``    9     ``attack_writes`` seeds 1 and 2 fail as listed in
+                              ``dv/known_issues.txt``, the others pass
+``tests_perf.list``     41    All pass
+``tests_prd.list``      26    All pass
+``tests_quota.list``    6     All pass
+``small_build.list``    3     All pass, on the small build
+======================  ====  ==================================================================
 
 A copy of the model in which a hold is never turned into a demand episode was run on
 ``prd_switch_demand`` seeds 1 to 8 and ``quota_switch_p2d`` seed 1, before the mixed-feature tests

@@ -698,7 +698,7 @@ Maintenance commands on the issued bus and ``i_interval_start`` are not driven b
 9 Implementation
 ================
 
-``make synth`` of revision 89122d9 gives ``hz_sched`` 4,246 registers and +641.0 ps of worst
+``make synth`` of revision 8c69ccd gives ``hz_sched`` 4,502 registers and +486.5 ps of worst
 register slack at the slow corner before placement (Synthesis and timing, section 2). The head
 register and the kept banks of stage 2 (section 7.1) are kept off the pick paths of stage 2, which
 read the kept banks from registers with one bank lookup per entry beside the existing masks.
@@ -707,5 +707,4 @@ The pair order (section 3.1) compares the domain and bank of every read with tho
 64 by 32 comparisons of 10 bits, and reads the order matrix of ``hz_sched_head``. Its result enters
 only the stage 1 registers and the live summaries, so stage 2 is unchanged. The hit cap adds 64
 counters of 4 bits, read from registers, and a per-bank miss summary of each queue beside the hit
-summaries. Neither has been synthesized yet, so the figures above are those of the scheduler
-without them.
+summaries. Both are in the figures above.
