@@ -3,6 +3,7 @@
 # =============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
+source $::env(HZ_ROOT)/syn/corner_slack.tcl
 load_design 6_final.odb 6_final.sdc
 
 set spef $::env(RESULTS_DIR)/6_final.spef
@@ -35,15 +36,5 @@ puts "nets checked $checked"
 puts "nets unrouted $unrouted"
 
 # Worst setup and hold slack per corner
-foreach corner $::env(CORNERS) {
-  puts "=== corner $corner"
-  foreach {kind delay} {setup max hold min} {
-    set path [lindex [find_timing_paths -path_delay $delay -scenes $corner -sort_by_slack] 0]
-    if {$path == ""} {
-      puts "$kind slack none"
-    } else {
-      puts "$kind slack [sta::format_time [$path slack] 1]"
-    }
-  }
-}
+report_corner_slack
 puts "=== end"
