@@ -47,39 +47,34 @@ check and not sign-off.
 2 Full-size synthesis
 =====================
 
-``make synth`` of revision 89122d9, which holds the final RTL, gave 665,144 cells, of which 49,741
+``make synth`` of revision 8c69ccd, which holds the final RTL, gave 755,932 cells, of which 50,020
 are flip-flops and 23 are register-file macros, and every unit meets the clock at the slow corner
-before placement. The run took 66 minutes beside two layout runs and ``.ci/run``, with a peak of
-2.6 GB in synthesis. The worst path of the whole design, ports included, has +321.7 ps of slack,
-in the request queue entry's ``blocked_r``. The following table gives the registers and the worst
-register slack of each unit, with the figures of revision 2d1f23f, which lacks only the read
-response register of ``hz_axi_front_rd_split``, and of revision 5773884, the run before the last
-change of the request queue entry.
+before placement. Synthesis took 43 minutes with two threads beside four layout runs and
+``.ci/run``, with a peak of 2.8 GB. The worst path of the whole design, ports included, has
++445.3 ps of slack and ends at ``o_wr_domain_full`` of ``hz_axi_front``. The following table
+gives the registers and the worst register slack of each unit, beside the figures of revision
+89122d9, which lacks the pair order and the hit cap of the scheduler, the wait restart and the
+boundary rule of the request queue, and the own-RFM end check of the ALERT back-off engine.
 
-==================  =========  ==========  ==========  ==========
-Unit                Registers  89122d9     2d1f23f     5773884
-==================  =========  ==========  ==========  ==========
-``hz_axi_front``    9,818      +455.9      +455.9      +455.9
-``hz_req_queue``    12,343     +321.7      +283.6      -157.9
-``hz_bank_timing``  5,237      +1,111.3    +1,111.3    +1,150.0
-``hz_sched``        4,246      +641.0      +560.2      +560.2
-``hz_dfi_if``       1,173      +1,874.3    +1,874.3    +1,874.3
-``hz_refresh``      1,043      +1,085.7    +1,085.7    +1,106.8
-``hz_prac``         8,245      +1,559.4    +1,533.7    +1,530.9
-``hz_csr``          7,659      +1,259.2    +1,259.2    +1,259.2
-==================  =========  ==========  ==========  ==========
+==================  =========  ==========  ==========
+Unit                Registers  8c69ccd     89122d9
+==================  =========  ==========  ==========
+``hz_axi_front``    9,821      +445.3      +455.9
+``hz_req_queue``    12,343     +512.5      +321.7
+``hz_bank_timing``  5,237      +1,167.5    +1,111.3
+``hz_sched``        4,502      +486.5      +641.0
+``hz_dfi_if``       1,173      +1,874.3    +1,874.3
+``hz_refresh``      1,063      +966.2      +1,085.7
+``hz_prac``         8,245      +1,478.5    +1,559.4
+``hz_csr``          7,659      +1,257.0    +1,259.2
+==================  =========  ==========  ==========
 
-The scheduler, which failed by -110.8 ps in an earlier run, meets the clock with the registered
-live domains of the write-cap turn debt and the held head of the Scheduler
-specification, section 7. The failing path of ``hz_req_queue`` in revision 5773884 started at the free count
-of the read free list, ran through the round-robin split pick of ``hz_axi_front`` into the
-allocation select of the read entries (a net of fanout 128 with no buffer, 599 ps) and then
-through the held and charge logic of the entry into ``charge_r`` (2,946 ps against 2,788 ps
-required). The allocation select reached that logic through the next-state multiplexers of the
-entry's own throttle, exemption and pending bits, although a live entry's view never depends on
-it. The entry now forms that view from its registers alone, so the select drives only the last
-multiplexer. The logic is the same, and the worst path of the unit is now the entries'
-``blocked_r``.
+The read allocation path runs from the free count of the read free list through the round-robin
+split pick of ``hz_axi_front`` into the allocation select of the read entries, a net of fanout 128
+with no buffer. Each entry forms its own view of its throttle, exemption and pending bits from its
+registers alone, so the select drives only the last multiplexer before the entry's registers.
+The pair order of the scheduler adds a comparison of every read entry with every write entry of
+the same domain and bank to stage 1, and with it ``hz_sched`` keeps +486.5 ps.
 
 3 Small build
 =============
@@ -133,30 +128,15 @@ hold 16 and 8 entries, the saturated caps and watermarks act as their register v
 the write-cap trigger of the scheduler are set. The unit runs ``hz_axi_front_small`` and
 ``hz_csr_small`` of ``make test`` check the front end and the register file on the small build.
 
-The small build of revision 89122d9 was synthesized with the commands of the first step of
-``make pnr`` and timed with ``syn/timing.tcl``. Its ``hz_csr`` and ``hz_axi_front`` precede the
-register fields and the rank bit described above. It has 153,022 cells, of which 17,135 are
-flip-flops and 29 are register-file macros, and every unit meets the clock before placement at the
-slow corner. The synthesis took 13 minutes. The following table gives the registers and the worst
-register slack of each unit.
-
-==================  =========  ==========
-Unit                Registers  Slack (ps)
-==================  =========  ==========
-``hz_axi_front``    6,234      +921.4
-``hz_refresh``      417        +1,039.0
-``hz_req_queue``    2,309      +1,051.3
-``hz_sched``        834        +1,235.1
-``hz_csr``          4,116      +1,328.8
-``hz_bank_timing``  1,137      +1,629.3
-``hz_prac``         1,331      +1,734.2
-``hz_dfi_if``       786        +1,897.8
-==================  =========  ==========
+The small build of revision 8c69ccd, synthesized by the first step of ``make pnr``, has 159,842
+cells, of which 17,227 are flip-flops and 29 are register-file macros. Its timing is that of the
+placed whole build in section 4.3, which includes the paths between units.
 
 The small build is still more than three times the 40,000 cells that one layout run can take
 here, because the 512-bit read path of ``hz_axi_front``, the per-domain 64-bit counters of
 ``hz_csr`` and the per-domain AR slots do not depend on the queue depths or the bank count.
-``make pnr`` therefore lays out the small build unit by unit.
+``make pnr`` therefore lays out the small build unit by unit, and places the whole build
+without routing it.
 
 4 Layout
 ========
@@ -349,46 +329,53 @@ count of the check in section 4 requires.
 4.3 Layout results
 ------------------
 
-The layout runs were made unit by unit on the small build with two or three threads each, with the
-flow commands of ``syn/run_pnr.sh`` (the layout step of ``make pnr`` with ``PNR_UNITS`` set to the
-unit) on a copy of the named revision. Four or five runs shared the machine's eight cores and 23 GB,
-beside other work, at a load average of 10 to 19.
+The runs were made with the flow commands of ``syn/run_pnr.sh`` on a copy of the named revision,
+with two or three threads each, four or five runs at a time beside ``.ci/run`` on the machine's
+eight cores and 23 GB.
 
-Seven units passed every check of ``scripts/check_pnr.py``. The synthesizable RTL of each of them
-and of the packages it uses is the same in the named revision as in the final RTL, because the
-later changes of those files are in their assertion blocks only. The following table gives their
-figures, with the cells counted after synthesis and the run time of the flow steps from synthesis
-to the final report.
+The placement step on the whole small build of revision 8c69ccd, which holds the final RTL, passed
+``scripts/check_pnr.py --placed``. The following table gives its figures, with placement
+parasitics and the propagated clock after clock tree synthesis.
 
-=================================  ================  ================  ================
-Check                              ``hz_refresh``    ``hz_prac``       ``hz_sched``
-=================================  ================  ================  ================
-Revision                           5f3e8dc           5f3e8dc           5f3e8dc
-Cells after synthesis              4,722             11,911            15,820
-Hold buffers of clock tree step    51                492               145
-Signal nets routed                 4,869 of 4,869    12,697 of 12,697  16,733 of 16,733
-Router DRC violations              0                 0                 0
-Setup slack, slow corner (WC)      +270.0 ps         +1,080.2 ps       +534.2 ps
-Hold slack, slow corner (WC)       +13.4 ps          +13.4 ps          +27.5 ps
-Setup slack, fast corner (BC)      +1,325.3 ps       +1,339.5 ps       +1,445.2 ps
-Hold slack, fast corner (BC)       +4.1 ps           +0.7 ps           +1.5 ps
-Run time                           19 min            98 min            91 min
-=================================  ================  ================  ================
+=================================  ==================
+Check                              Whole small build
+=================================  ==================
+Revision                           8c69ccd
+Cells after synthesis              159,842
+Hold buffers of clock tree step    9,411
+Setup slack, slow corner (WC)      +2.9 ps
+Hold slack, slow corner (WC)       +21.4 ps
+Setup slack, fast corner (BC)      +718.6 ps
+Hold slack, fast corner (BC)       +2.7 ps
+=================================  ==================
 
-=================================  ================  ================
-Check                              ``hz_req_queue``  ``hz_csr``
-=================================  ================  ================
-Revision                           5f3e8dc           5f3e8dc
-Cells after synthesis              30,477            28,466
-Hold buffers of clock tree step    96                711
-Signal nets routed                 30,947 of 30,947  28,540 of 28,540
-Router DRC violations              0                 0
-Setup slack, slow corner (WC)      +1,008.4 ps       +855.2 ps
-Hold slack, slow corner (WC)       +41.0 ps          +44.1 ps
-Setup slack, fast corner (BC)      +1,374.3 ps       +1,400.7 ps
-Hold slack, fast corner (BC)       +3.8 ps           +4.3 ps
-Run time                           87 min            95 min
-=================================  ================  ================
+The worst setup path runs from the input port ``i_axi_awlen`` through the AW admission logic of
+``hz_axi_front`` to the output port ``o_axi_awready``, within the 600 ps port budgets of the top.
+The worst hold paths end at the data inputs of the write data buffer macros. This step stops
+after clock tree synthesis, so its wires are estimates from placement and it has no routing check.
+
+The following table gives the unit layouts on the final RTL that passed every check of
+``scripts/check_pnr.py``, with the cells counted after synthesis.
+
+=================================  ================  ================  ================  ================
+Check                              ``hz_refresh``    ``hz_prac``       ``hz_sched``      ``hz_csr``
+=================================  ================  ================  ================  ================
+Revision                           8c69ccd           8c69ccd           8c69ccd           60230b6
+Cells after synthesis              4,779             11,953            17,996            28,289
+Hold buffers of clock tree step    52                543               20                907
+Signal nets routed                 4,918 of 4,918    12,788 of 12,788  18,582 of 18,582  28,387 of 28,387
+Router DRC violations              0                 0                 0                 0
+Setup slack, slow corner (WC)      +359.0 ps         +1,067.6 ps       +250.6 ps         +696.2 ps
+Hold slack, slow corner (WC)       +27.5 ps          +19.9 ps          +14.5 ps          +26.5 ps
+Setup slack, fast corner (BC)      +1,351.5 ps       +1,332.9 ps       +1,320.0 ps       +1,363.3 ps
+Hold slack, fast corner (BC)       +4.1 ps           +1.0 ps           +4.3 ps           +5.5 ps
+=================================  ================  ================  ================  ================
+
+The RTL of ``hz_csr`` and of the packages it uses is the same in revision 60230b6 as in the final
+RTL. ``hz_dfi_if`` and ``hz_bank_timing``, whose RTL has not changed since, keep their layouts of
+revisions 87e1c12 and 586b792, which passed the same checks. ``hz_bank_timing`` was laid out with
+an earlier input delay constraint and was timed again with ``syn/signoff.tcl`` after reading the
+current ``syn/constraint.sdc``.
 
 =================================  ================  ================
 Check                              ``hz_dfi_if``     ``hz_bank_timing``
@@ -398,48 +385,34 @@ Cells after synthesis              5,012             17,047
 Hold buffers of clock tree step    813               1,079
 Signal nets routed                 10,530 of 10,530  17,792 of 17,792
 Router DRC violations              0                 0
-Setup slack, slow corner (WC)      +1,155.0 ps       +1,001.7 ps
-Hold slack, slow corner (WC)       +19.0 ps          +38.7 ps
-Setup slack, fast corner (BC)      +1,362.3 ps       +1,680.7 ps
+Setup slack, slow corner (WC)      +1,155.0 ps       +830.3 ps
+Hold slack, slow corner (WC)       +19.0 ps          +65.6 ps
+Setup slack, fast corner (BC)      +1,362.3 ps       +1,583.0 ps
 Hold slack, fast corner (BC)       +0.3 ps           +6.1 ps
-Run time                           61 min            127 min
 =================================  ================  ================
 
-``hz_bank_timing`` was laid out with the fixed-delay constraint of revision 586b792. Its final
-layout was therefore timed again with ``syn/signoff.tcl`` after reading the final
-``syn/constraint.sdc``, and ``scripts/check_pnr.py`` passed on that report too: setup +830.3 ps
-and hold +65.6 ps at ``WC``, setup +1,583.0 ps and hold +6.1 ps at ``BC``. Its run time does not
-count a first detailed routing that was killed by signal 9 after 26 minutes, when the machine's
-memory was exhausted. The run times of ``hz_req_queue`` and ``hz_csr`` do not count a first
-detailed routing of each that was killed in the same way, after 66 and 99 minutes. Their second
-detailed routing ran from the global routing of the first run, after other runs had ended, and
-took 46 and 41 minutes at a peak of 9.9 and 9.6 GB. The following table gives the
-state of the other unit.
+The following table gives the units without a completed layout of the final RTL.
 
-==================  ========  ======  =================================================
-Unit                Revision  Cells   Result
-==================  ========  ======  =================================================
-``hz_axi_front``    dc2fd5f   39,476  hold repaired in clock tree synthesis, stopped
-                                      in global routing (below)
-==================  ========  ======  =================================================
+==================  ========  =========================================================
+Unit                Revision  Result
+==================  ========  =========================================================
+``hz_req_queue``    8c69ccd   no result: the first detailed routing was killed by the
+                              kernel's out-of-memory handler at 8.4 GB beside three
+                              other layout runs, and the second had not ended when
+                              these figures were taken
+``hz_axi_front``    dc2fd5f   not laid out on the final RTL. The last run, on earlier
+                              RTL, repaired hold in clock tree synthesis and stopped
+                              in global routing (section 4.2)
+==================  ========  =========================================================
 
-The layout of ``hz_axi_front`` ran with two threads beside four other layout runs, at a load average
-of 13 to 19. It was started from synthesis at revision 12128a1 and resumed at global routing with
-revision dc2fd5f, whose setting for that step is the only difference between the two (section 4.2).
-Synthesis gave 39,476 cells, of which 6,208 are flip-flops and 25 are register-file macros. Clock
-tree synthesis took 4 minutes and ended with hold repaired at both corners (section 4.1) and no
-setup violation. Global routing then took 11 minutes for pin access and 11 minutes for its first
-pass, which ended with the 91 overflows of section 4.2. The incremental routing after the repair of
-the global routing step had run for 33 minutes without an end when the run was stopped, so detailed
-routing was not reached. This layout therefore has no router DRC count and no sign-off report, and
-``scripts/check_pnr.py`` was not run on it. The layout of ``hz_axi_front`` remains open. Its
-RTL is that of revision 5f3e8dc, one register short of the final RTL, which registers the domain
-enable of an accepted AR for its read response.
+The layout of ``hz_req_queue`` of revision 5f3e8dc, before the wait restart and the boundary rule
+of the request queue, passed every check with setup +1,008.4 ps and hold +41.0 ps at ``WC`` and
+setup +1,374.3 ps and hold +3.8 ps at ``BC``.
 
 4.4 Netlist simulation
 ----------------------
 
-Both checks of ``syn/gate_sim.sh`` passed on the small-build netlist of revision 89122d9, which
+Both checks of ``syn/gate_sim.sh`` passed on the small-build netlist of revision 8c69ccd, which
 holds the final RTL. Every control output was known in all 64 cycles after reset from X in
 Icarus, and ``single_rw`` passed in Verilator on the same netlist. The checks ran as the first
 step of ``make pnr``, run with the same commands on a copy of that revision.

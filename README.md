@@ -43,7 +43,8 @@ The following diagram gives the units of the top level `hz_ddr5_mc` and their ma
   budget, and a held dependant is replaced by a later one whose pair is free.
 - 64 bank machines with every DDR5 rule of the specification as phase-aware nCK counters,
   cross-rank rules included.
-- Two-stage scheduler: row-hit first, oldest first, auto-precharge, read and write drain
+- Two-stage scheduler: row-hit first with a cap of 8 hits ahead of a waiting miss, oldest first,
+  age order between a domain's reads and writes to one bank, auto-precharge, read and write drain
   watermarks, a read idle time, write-cap turns repaid by a debt scaled by the domains' weights,
   weighted per-domain shares, and a starvation threshold per domain. Starving entries of both
   queues are served one head at a time, each head kept until its column command is granted, with
@@ -92,12 +93,13 @@ scripts.
 | `make formal` | SymbiYosys proofs at the small sizes and the harness simulations |
 | `make model` | Murphi models (outside CI) |
 | `make synth` | full-size synthesis and slow-corner timing (outside CI) |
-| `make pnr` | layout of the small build, its sign-off checks and the netlist simulations (outside CI) |
+| `make pnr` | small build: netlist simulations, placement of the whole build with its clock tree timed at both corners, and layout of each unit with its sign-off checks (outside CI) |
 
 The test binaries are built with coverage, so `make coverage` reads the data of the preceding
 `make test` and runs it first only when there is none. `COVERAGE=0` builds them without it.
 The build define `HZ_REDUCED` selects the small sizes of `hz_pkg` (8 domains, 2 bank groups of
-2 banks per rank, 16 read and 8 write entries), which `make formal` and `make pnr` use.
+2 banks per rank, 16 read and 8 write entries), which `make formal` and `make pnr` use and
+`make test` runs for the tests of `dv/tb/small_build.list`.
 
 CI runs `bash .ci/run`, which installs the Debian packages it needs, starts `make formal` in the
 background and then calls `make lint`, `make elab`, `make test`, `make coverage` and
@@ -107,51 +109,59 @@ background and then calls `make lint`, `make elab`, `make test`, `make coverage`
 
 Each row of the following table gives one measured figure, the target of the requirements, the
 make target that measured it and the revision it was measured on. The figures of `make test` are
-those of the run of `.ci/run` on a clean clone of revision 2c44ac0, which holds the RTL and tests
-of this revision. Synthesis and layout figures of earlier revisions say which RTL they hold.
+those of the run of `.ci/run` on a clean clone of revision 3d609eb, whose RTL and tests are those
+of this revision. Synthesis and layout rows name the revision whose RTL they hold.
 
 | Figure | Value | Target | Make target | Revision |
 |---|---|---|---|---|
-| Data-bus utilization, random 64-byte reads from four domains | 0.870 and 0.867 | at least 0.70 | `make test`, `util_random4` seeds 1, 2 | 2c44ac0 |
-| Row hits across bank groups | 1.00 column command and 1.00 R beat per cycle | one column command and one R beat per cycle | `make test`, `throughput` | 2c44ac0 |
-| Other domains' bandwidth under a single-row hammer by single reads, threshold 64, 350 ns RFM, budget 16, equal weights | 0.896 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 1 | 2c44ac0 |
-| The same with a throttled burst attacker (multi-beat reads and writes) of weight 1 against 8 for each victim | 0.856 on seed 2, not met on seed 302 with 0.791, not met on eight further seeds with 0.810 to 0.828 (0.855 on a ninth, Refresh, RFM and ALERT Back-Off, section 4.3) | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seeds 2, 302 | 2c44ac0 |
-| The same with the burst attacker at equal weights | not met with 0.778 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 3 | 2c44ac0 |
-| The same without a budget | 0.857 single reads, not met with 0.788 for bursts | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_nobudget` seeds 1, 2 | 2c44ac0 |
-| The attacker's requests spread over rows and banks instead | 0.912 single reads, 0.919 bursts at weight 1 against 8, not met with 0.831 for bursts at equal weights | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_spread` seeds 1 to 3 | 2c44ac0 |
-| Share of two backlogged domains with weights 3:1 and a blocked write | 2.911 | 2.7 to 3.3 | `make test`, `shares_3to1` seeds 1, 2 | 2c44ac0 |
-| Worst wait of a row-miss reader with threshold 256 beside row-hit streams | 311 to 318 cycles | within its bound of 6533 unblocked cycles (Scheduler, section 7.2) | `make test`, `starve_rowhit` seeds 1 to 6 | 2c44ac0 |
-| Write bandwidth of a domain streaming writes at its write cap beside three random readers (reported only) | 0.027 to 0.029 of the bus, W stalled 73 to 78 cycles after its AW was taken | none | `make test`, `write_stream` seeds 1 to 6 | 2c44ac0 |
-| Worst write wait of that domain | 287 to 369 cycles | below its threshold of 1024, at most 512 in the test | `make test`, `write_stream` seeds 1 to 6 | 2c44ac0 |
-| First RFM after ALERT in demand mode, stop bound 34, per rank | 62 cycles | at most 63 cycles | `make test`, `maint_sb_bound` seeds 1, 2 | 2c44ac0 |
-| Periodic RFM cycles with and without an attacker, with quotas, and with an ALERT in periodic mode | identical | identical | `make test`, `prd_determinism` seeds 1, 2, `prd_quiet_act`, `quota_determinism` | 2c44ac0 |
-| A spy's ACT cycles while a victim activates the spy's bank 0, 1, 2 and 5 times per period | identical | identical | `make test`, `prd_noninterference` | 2c44ac0 |
-| Activations per (domain, bank) per interval, ACTs around the boundary included | exact | never above the budget | `make test`, `budget_word` seeds 1, 2, `budget_boundary` | 2c44ac0 |
-| Full-size synthesis, worst slack at the slow corner before placement | +321.7 ps (`hz_req_queue`), every unit non-negative | non-negative at 2857 ps | `make synth` | 89122d9 (final RTL) |
-| Full-size synthesis, size | 665,144 cells, 49,741 flip-flops, 23 register-file macros | none | `make synth` | 89122d9 (final RTL) |
-| Small build (`HZ_REDUCED`) synthesis, worst unit slack at the slow corner before placement | +921.4 ps (`hz_axi_front`), 153,022 cells, 17,135 flip-flops, 29 macros | non-negative at 2857 ps | synthesis step of `make pnr`, timed with `syn/timing.tcl` | 89122d9 (final RTL) |
-| Small build netlist leaving reset from X, control outputs known, and `single_rw` on it | known in all 64 cycles checked, pass | every cycle, pass | netlist step of `make pnr` (`syn/gate_sim.sh`) | 89122d9 (final RTL) |
-| Small build layout of `hz_req_queue`: nets routed, router DRC, setup and hold at WC and BC | 30,947 of 30,947, 0, WC setup +1,008.4 ps and hold +41.0 ps, BC setup +1,374.3 ps and hold +3.8 ps | all routed, none, no negative slack | layout step of `make pnr` with `PNR_UNITS=hz_req_queue` | 5f3e8dc, unit RTL as final |
-| Small build layout of `hz_sched`, the same checks | 16,733 of 16,733, 0, WC setup +534.2 ps and hold +27.5 ps, BC setup +1,445.2 ps and hold +1.5 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_sched` | 5f3e8dc, unit RTL as final |
-| Small build layout of `hz_refresh`, the same checks | 4,869 of 4,869, 0, WC setup +270.0 ps and hold +13.4 ps, BC setup +1,325.3 ps and hold +4.1 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_refresh` | 5f3e8dc, unit RTL as final |
-| Small build layout of `hz_prac`, the same checks | 12,697 of 12,697, 0, WC setup +1,080.2 ps and hold +13.4 ps, BC setup +1,339.5 ps and hold +0.7 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_prac` | 5f3e8dc, unit RTL as final |
+| Data-bus utilization, random 64-byte reads from four domains | 0.857 and 0.868 | at least 0.70 | `make test`, `util_random4` seeds 1, 2 | 3d609eb |
+| Row hits across bank groups | 1.00 column command and 1.00 R beat per cycle | one column command and one R beat per cycle | `make test`, `throughput` | 3d609eb |
+| Other domains' bandwidth under a single-row hammer by single reads, threshold 64, 350 ns RFM, budget 16, equal weights | 0.893 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 1 | 3d609eb |
+| The same with a throttled burst attacker (multi-beat reads and writes) of weight 1 against 8 for each victim | 0.867 on seed 2, 0.903 on seed 302, 0.846 to 0.943 on nine further seeds, not met on seed 602 with 0.834 and on seed 702 with 0.846 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seeds 2, 302; seeds 102 to 1002 of the same run by hand | 3d609eb |
+| The same with the burst attacker at equal weights | not met with 0.802 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 3 | 3d609eb |
+| The same without a budget | 0.867 single reads, not met with 0.823 for bursts | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_nobudget` seeds 1, 2 | 3d609eb |
+| The attacker's requests spread over rows and banks instead | 0.921 single reads, 0.921 bursts at weight 1 against 8, 0.859 bursts at equal weights | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_spread` seeds 1 to 3 | 3d609eb |
+| The same with an attacker of weight 1 against 8 that keeps many bursts to one row outstanding (FIXED 64-byte and INCR 16-byte beats, reads and writes) | 0.899 and 0.883 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `attack_bursts` seeds 1, 2 | 3d609eb |
+| The same with the single-read hammer at equal weights while the attacker keeps eight writes to other rows of its bank queued | not met with 0.798 and 0.823 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `attack_writes` seeds 1, 2 | 3d609eb |
+| Share of two backlogged domains with weights 3:1 and a blocked write | 2.908 | 2.7 to 3.3 | `make test`, `shares_3to1` seeds 1, 2 | 3d609eb |
+| Worst wait of a row-miss reader with threshold 256 beside row-hit streams | 275 to 309 cycles | within its bound of 6533 unblocked cycles (Scheduler, section 7.2) | `make test`, `starve_rowhit` seeds 1 to 6 | 3d609eb |
+| Write bandwidth of a domain streaming writes at its write cap beside three random readers (reported only) | 0.027 to 0.029 of the bus, W stalled 75 to 79 cycles after its AW was taken | none | `make test`, `write_stream` seeds 1 to 6 | 3d609eb |
+| Worst write wait of that domain | 291 to 348 cycles | below its threshold of 1024, at most 512 in the test | `make test`, `write_stream` seeds 1 to 6 | 3d609eb |
+| First RFM after ALERT in demand mode, stop bound 34, per rank | 62 and 63 cycles | at most 63 cycles | `make test`, `maint_sb_bound` seeds 1, 2 | 3d609eb |
+| Periodic RFM cycles with and without an attacker, with quotas, and with an ALERT in periodic mode | identical | identical | `make test`, `prd_determinism` seeds 1, 2, `prd_quiet_act`, `quota_determinism` | 3d609eb |
+| A spy's ACT cycles while a victim activates the spy's bank 0, 1, 2 and 5 times per period | identical | identical | `make test`, `prd_noninterference` | 3d609eb |
+| Activations per (domain, bank) per interval, ACTs around the boundary included | exact | never above the budget | `make test`, `budget_word` seeds 1, 2, `budget_boundary`, `budget_edge_sweep`, `budget_edge_random` seeds 1, 2 | 3d609eb |
+| Full-size synthesis, worst slack at the slow corner before placement | +445.3 ps (`hz_axi_front`), every unit non-negative, `hz_sched` +486.5 ps | non-negative at 2857 ps | `make synth` | 8c69ccd (final RTL) |
+| Full-size synthesis, size | 755,932 cells, 50,020 flip-flops, 23 register-file macros | none | `make synth` | 8c69ccd (final RTL) |
+| Small build (`HZ_REDUCED`) placed whole with its clock tree, setup and hold at WC and BC with placement parasitics | WC setup +2.9 ps and hold +21.4 ps, BC setup +718.6 ps and hold +2.7 ps, 159,842 cells | no negative slack at 2857 ps | placement step of `make pnr` | 8c69ccd (final RTL) |
+| Small build netlist leaving reset from X, control outputs known, and `single_rw` on it | known in all 64 cycles checked, pass | every cycle, pass | netlist step of `make pnr` (`syn/gate_sim.sh`) | 8c69ccd (final RTL) |
+| Small build layout of `hz_refresh`: nets routed, router DRC, setup and hold at WC and BC | 4,918 of 4,918, 0, WC setup +359.0 ps and hold +27.5 ps, BC setup +1,351.5 ps and hold +4.1 ps | all routed, none, no negative slack | layout step of `make pnr` with `PNR_UNITS=hz_refresh` | 8c69ccd (final RTL) |
+| Small build layout of `hz_prac`, the same checks | 12,788 of 12,788, 0, WC setup +1,067.6 ps and hold +19.9 ps, BC setup +1,332.9 ps and hold +1.0 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_prac` | 8c69ccd (final RTL) |
+| Small build layout of `hz_csr`, the same checks | 28,387 of 28,387, 0, WC setup +696.2 ps and hold +26.5 ps, BC setup +1,363.3 ps and hold +5.5 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_csr` | 60230b6, unit RTL as final |
+| Small build layout of `hz_sched`, the same checks | 18,582 of 18,582, 0, WC setup +250.6 ps and hold +14.5 ps, BC setup +1,320.0 ps and hold +4.3 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_sched` | 8c69ccd (final RTL) |
+| Small build layout of `hz_req_queue`, the same checks | not met on the final RTL: the routing run had not ended (Synthesis and timing, section 4.3) | as above | layout step of `make pnr` with `PNR_UNITS=hz_req_queue` | 8c69ccd |
 | Small build layout of `hz_dfi_if`, the same checks | 10,530 of 10,530, 0, WC setup +1,155.0 ps and hold +19.0 ps, BC setup +1,362.3 ps and hold +0.3 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_dfi_if` | 87e1c12, unit RTL as final |
-| Small build layout of `hz_bank_timing`, the same checks, timed again with the final constraints | 17,792 of 17,792, 0, WC setup +830.3 ps and hold +65.6 ps, BC setup +1,583.0 ps and hold +6.1 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_bank_timing`, then `syn/signoff.tcl` | 586b792, unit RTL as final |
-| Small build layout of `hz_csr`, the same checks | 28,540 of 28,540, 0, WC setup +855.2 ps and hold +44.1 ps, BC setup +1,400.7 ps and hold +4.3 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_csr` | 5f3e8dc, unit RTL as final |
-| Small build layout of `hz_axi_front` | not met: hold repaired in clock tree synthesis with `HB4xp67`, stopped in global routing | as above | layout step of `make pnr` with `PNR_UNITS=hz_axi_front` | 12128a1 and dc2fd5f, one register before the final RTL |
-The layout figures are those of Synthesis and timing, section 4.3. `.ci/run` on a clean clone of
-revision 2c44ac0 took 22.8 minutes of wall time on an 8-core machine, with a full-size synthesis
-and a layout running beside it for the whole run. The CI aim is 30 minutes. The following table
-gives each stage as `.ci/run` printed it.
+| Small build layout of `hz_bank_timing`, the same checks, timed again with the current constraints | 17,792 of 17,792, 0, WC setup +830.3 ps and hold +65.6 ps, BC setup +1,583.0 ps and hold +6.1 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_bank_timing`, then `syn/signoff.tcl` | 586b792, unit RTL as final |
+| Small build layout of `hz_axi_front` | not met: not laid out on the final RTL, and the last run, on earlier RTL, stopped in global routing | as above | layout step of `make pnr` with `PNR_UNITS=hz_axi_front` | 12128a1 and dc2fd5f |
+
+The 350 MHz result of the small build is the placement step: it times the whole build with one
+clock tree, so the paths that cross units, such as the read allocation path from `hz_req_queue`
+through `hz_axi_front` back into `hz_req_queue`, and hold between units are checked there. The
+unit layouts take every port at a fixed budget of 600 ps, which does not add up on such paths, so
+they show routing, router DRC and the timing inside each unit, not the clock of the whole block.
+The synthesis and layout figures are those of Synthesis and timing, sections 2 and 4.3.
+`.ci/run` on a clean clone of revision 3d609eb took 24.6 minutes of wall time on an 8-core
+machine, with four layout runs beside it for the whole run. The CI aim is 30 minutes. The
+following table gives each stage as `.ci/run` printed it.
 
 | Stage | Wall time | Result |
 |---|---|---|
-| `make lint` | 26 s | pass |
-| `make elab` | 26 s | pass |
-| `make test` | 12.0 min | 539 passed, 0 failed, 1 known failure (the closing count of `scripts/summary.py`) |
-| `make coverage` | 8 s | 98.2 percent of lines (548 of 558) and 98.9 percent of branches (752 of 760) of `rtl/`, all 42 cover points hit (Coverage, section 4) |
-| `make mutants` | 9.8 min | 29 of the 30 planted faults killed, M27 survived and waived as equivalent (`dv/mutants/waivers.txt`) |
-| `make formal` (in the background from the start) | 22.8 min or less | 9 tasks and simulations passed, `sched:head` and `sched:wait3_cover` failed and are known issues |
+| `make lint` | 34 s | pass, full size and small build |
+| `make elab` | 24 s | pass |
+| `make test` | 12.9 min | 651 passed, 0 failed, 2 known failures (the closing count of `scripts/summary.py`) |
+| `make coverage` | 9 s | 98.3 percent of lines (575 of 585) and 98.8 percent of branches (761 of 770) of `rtl/`, all 42 cover points hit (Coverage, section 4) |
+| `make mutants` | 9.1 min | 29 of the 30 planted faults killed, M27 survived and waived as equivalent (`dv/mutants/waivers.txt`) |
+| `make formal` (in the background from the start) | 24.6 min or less | 9 tasks and simulations passed, `sched:head` and `sched:wait3_cover` failed and are known issues |
 
 ## Known issues
 
@@ -174,22 +184,22 @@ of the suite fails on.
   checks every head with that charge to depth 30. The per-entry DRAM terms of the full-size bound
   rest on that argument and on `a_starve_bound` in simulation, not on a proof.
 - The other domains keep less than the target of 0.85 of their unattacked bandwidth in the
-  following hammer runs (Measured results). No activation budget that meets the target against a
-  burst attacker has been found (Refresh, RFM and ALERT Back-Off, section 4.3). Only seed 302 of
-  `hammer_budget` fails `make test`, and it is listed in `dv/known_issues.txt`. The other runs
-  print their figure and pass.
+  following hammer runs (Measured results). `attack_writes` seeds 1 and 2 fail `make test` and are
+  listed in `dv/known_issues.txt`. The other runs print their figure and pass.
 
   | Attacker | Kept | Run |
   |---|---|---|
-  | Bursts, weight 1 against 8, budget 16 | 0.791 | `hammer_budget` seed 302 |
-  | The same on further seeds | 0.810 to 0.828 | `hammer_budget` seeds 102, 202, 402 and 602 to 1002, run by hand (Refresh, RFM and ALERT Back-Off, section 4.3) |
-  | Bursts, equal weights, budget 16 | 0.778 | `hammer_budget` seed 3 |
-  | Bursts, no budget | 0.788 | `hammer_nobudget` seed 2 |
-  | Bursts spread over rows and banks, equal weights, budget 16 | 0.831 | `hammer_spread` seed 3 |
+  | Single reads at equal weights, budget 16, with eight writes to other rows of its bank queued | 0.798 and 0.823 | `attack_writes` seeds 1, 2 |
+  | Bursts, weight 1 against 8, budget 16 | 0.834 and 0.846 | `hammer_budget` seeds 602 and 702, run by hand |
+  | Bursts, equal weights, budget 16 | 0.802 | `hammer_budget` seed 3 |
+  | Bursts, no budget | 0.823 | `hammer_nobudget` seed 2 |
 
-  No test of revision 2c44ac0 measures an attacker that keeps many bursts to one row outstanding,
-  or a single-read hammer that also keeps writes to other rows of its bank, so the target is not
-  shown to be met against either.
+  Against the write attacker the scheduler is in write mode for long turns: a write-cap turn lasts
+  until no write of its set is live, and writes that all miss in one bank are served one every
+  40 cycles or so (Scheduler, section 5). The unattacked bandwidth of `attack_bursts` is lower
+  than that of the other hammer runs (0.791 of the bus against 0.83), because the cap of 8 row
+  hits ahead of a waiting miss (Scheduler, section 3.1) also closes the victims' own rows, so part
+  of its ratio comes from a lower baseline.
 - A starving head is kept until its column command is granted, so an older entry that starts
   starving while a head is held waits for that head. Service among starving entries is in the
   order in which they are seen starving, not strictly oldest first.
@@ -207,36 +217,51 @@ of the suite fails on.
   another domain has a free pair, a second one is dropped, and if the first one's pair is held
   later the request waits for another candidate or a released pair (Hazelton-DMC interface
   specification, section 3.5).
-- Layout is shown for seven of the eight units of the small build, each on its final RTL:
-  `hz_req_queue`, `hz_csr`, `hz_sched`, `hz_refresh`, `hz_prac`, `hz_dfi_if` and `hz_bank_timing`
-  (Synthesis and timing, section 4.3). `hz_dfi_if` ends with +0.3 ps of hold at BC and `hz_prac`
-  with +0.7 ps. The detailed routing of `hz_req_queue` and `hz_csr` needs about 10 GB, so two of
-  them beside other work exceed a 23 GB machine. `hz_axi_front` needs 25 to
-  45 ps of delay on each of its 2,600 macro input pins, because the macros' 50 ps hold and the
-  50 ps clock uncertainty exceed what their drivers give. Hold repair with `BUFx2` stopped at its
-  buffer limit, and with the platform's hold buffer `HB4xp67` hold was repaired but the run stopped
-  in global routing, congested beside the read data buffer macros, on the RTL before the read
-  response register (Synthesis and timing, section 4.2).
+- Layout of the final RTL is shown for `hz_refresh`, `hz_prac`, `hz_sched` and `hz_csr`, and
+  `hz_dfi_if` and `hz_bank_timing` keep their layouts of unchanged RTL (Synthesis and timing,
+  section 4.3). The layout of `hz_req_queue` on the final RTL has no result: its detailed routing
+  needs about 10 GB, the first run was killed by the kernel's out-of-memory handler beside three
+  other layouts, and the second had not ended. `hz_axi_front` has no layout: its 2,600 macro input
+  pins need 25 to 45 ps of added delay each for the macros' 50 ps hold and the 50 ps clock
+  uncertainty, and the last run, on earlier RTL, repaired hold with the platform's hold buffer
+  `HB4xp67` but stopped in global routing, congested beside the read data buffer macros
+  (Synthesis and timing, section 4.2). `hz_dfi_if` ends with +0.3 ps of hold at BC and `hz_prac`
+  with +1.0 ps, and the placed whole build with +2.9 ps of setup at WC.
 - The per-rank ALERT check of the DRAM model takes the first refresh unit of a rank after the
   episode start as forced, because the command bus does not show whether the controller held a
   forced claim (tb_dram DDR5 subchannel model, section 4.3).
 - The top-level testbench and its reference model follow the geometry of `hz_pkg`, so the small
-  build runs them, but the performance tests assume the full-size bank count and only `single_rw`
-  is run on the small build.
+  build runs them, but the performance tests assume the full-size bank count. The small build
+  runs `small_regs`, `small_dom_alias` and `small_long_burst` in `make test`, and `single_rw` on
+  its netlist in `make pnr`.
 - Two reads of one block are kept in queue order, which the specification allows but does not need.
-- A write miss in write mode can close another domain's read row again and again before its
-  column command, because only hits of the current direction protect a row (Scheduler, section
-  3.1). In `mix_demand` seed 801 one read row was activated six times in 100 cycles, and the
-  victim's budget and the row's PRAC count pay for each ACT.
+- A miss in write mode, read or write, can close another domain's read row before its column
+  command, because only hits of the current direction protect a row and a released entry's
+  starvation wait restarts (Scheduler, sections 3.1 and 7.2). In `mix_demand` seed 801 one read
+  row was activated six times in 100 cycles, and in `prd_quota_change` seed 1 one backlog read
+  took two ACTs. The victim's budget or quota and the row's PRAC count pay for each ACT.
 - Writes with no reads behind them drain slowly once the write queue is below its low watermark,
   because the scheduler returns to read mode and waits the read idle time again (Scheduler, section
   5). In `maint_alert_turnaround` seed 201, 6,353 writes took about 30,000 cycles.
 - No top-level test changes a domain's enable at an apply point next to an AR or AW handshake. The
   read response rule is checked by the unit test `t_enable_change` of `hz_axi_front` and by the
   assertion `a_r_resp` of the top.
-- `make lint` checks the full-size build only. With `HZ_REDUCED` Verilator gives 19 warnings and
-  slang 11 errors, and in the small build the domain registers and counters of domains 8 to 15
-  answer as those of domains 0 to 7 (Synthesis and timing, section 3).
+- The specification does not say how the starvation wait of a held entry counts when a younger
+  request of its own pair takes the pair's budget. `order_held_write` counts the wait from the
+  release only in intervals where an older request of the pair used the budget.
+- `a_request_pair` and the top-level `limits_stop_bound` cover stop bounds of 38 and 63, which
+  are exempt from the 63-cycle bound. The time to the first RFM at those bounds is printed, not
+  checked. The end check of an episode while a rank holds a forced claim (Refresh, RFM and ALERT
+  Back-Off, section 3.3) has no test.
+- The interface specification states a few rules twice in ways that a reader must reconcile:
+  section 1 says every RFM is accounted to a domain while section 6.5 counts RFMabs outside demand
+  episodes only in `PRD_RFM`; section 3.5 says two reads of one block may pass each other while
+  its table keeps them in queue order; section 5.2 promises the first RFM within 63 cycles while
+  section 7 serves an ALERT that is low when reset ends only after the quiet time; section 6.7
+  says a pair at its budget issues no further ACT while section 3.4 exempts a streaming long
+  burst; section 6.4 gives the cycle in which a new `RD_CAP` is used, while the read split takes
+  it one cycle later; section 7 accepts APB transfers from the first cycle after reset, while
+  section 6.1 gives an access in that cycle one wait state.
 - The RTL is not formatted with one Verible option set. Most files match the defaults of
   `verible-verilog-format`, the `hz_sched` files match indented port and parameter lists, and
   `hz_ddr5_mc`, `hz_pkg`, `hz_axi_front_wr`, `hz_req_queue_entry`, `hz_ram_1r1w`, `hz_fifo` and a
