@@ -237,7 +237,7 @@ Task                        Properties               Engine            Depth    
                                                                                   expected
 ==========================  =======================  ================  =========  ========  ========
 
-Every row is from the run of ``.ci/run`` on a clean clone of revision 3d609eb, with three jobs
+Every row is from the run of ``.ci/run`` on a clean clone of revision a4f61ca, with three jobs
 beside the other CI stages and four layout runs on an 8-core machine. The harness simulations of
 section 5 passed in the same run (``alert_rfm`` 69 s, ``sched`` 204 s). The scheduler harness ties
 the timing input of ``a_starve_bound`` to the reset timing set.

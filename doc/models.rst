@@ -270,7 +270,7 @@ changes as well. ``prd_switch_demand``, ``prd_switch_periodic``, ``prd_mode_traf
 ``quota_switch_p2d``, ``quota_switch_d2p`` and ``quota_mode_traffic`` compare every counter with the
 model, besides their own checks of STALL, EPISODE and RFM against the specification.
 
-The following table gives the top-level runs of the model in ``make test`` of revision 3d609eb,
+The following table gives the top-level runs of the model in ``make test`` of revision a4f61ca,
 run by ``.ci/run``, every seed of each list.
 
 ======================  ====  ==================================================================
