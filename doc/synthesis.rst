@@ -391,23 +391,14 @@ Setup slack, fast corner (BC)      +1,362.3 ps       +1,583.0 ps
 Hold slack, fast corner (BC)       +0.3 ps           +6.1 ps
 =================================  ================  ================
 
-The following table gives the units without a completed layout of the final RTL.
+``hz_req_queue`` of revision 8c69ccd also passed every check: 35,461 cells after synthesis, 92 hold
+buffers, 35,875 of 35,875 signal nets routed, no router DRC violation, setup +907.8 ps and hold
++55.7 ps at ``WC``, setup +1,363.7 ps and hold +4.0 ps at ``BC``. Its first detailed routing was
+killed by the kernel's out-of-memory handler at 8.4 GB beside three other layout runs, and the
+second ran from the global routing of the first.
 
-==================  ========  =========================================================
-Unit                Revision  Result
-==================  ========  =========================================================
-``hz_req_queue``    8c69ccd   no result: the first detailed routing was killed by the
-                              kernel's out-of-memory handler at 8.4 GB beside three
-                              other layout runs, and the second had not ended when
-                              these figures were taken
-``hz_axi_front``    dc2fd5f   not laid out on the final RTL. The last run, on earlier
-                              RTL, repaired hold in clock tree synthesis and stopped
-                              in global routing (section 4.2)
-==================  ========  =========================================================
-
-The layout of ``hz_req_queue`` of revision 5f3e8dc, before the wait restart and the boundary rule
-of the request queue, passed every check with setup +1,008.4 ps and hold +41.0 ps at ``WC`` and
-setup +1,374.3 ps and hold +3.8 ps at ``BC``.
+``hz_axi_front`` was not laid out on the final RTL. The last run, on revision dc2fd5f, repaired
+hold in clock tree synthesis and stopped in global routing (section 4.2).
 
 4.4 Netlist simulation
 ----------------------

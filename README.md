@@ -139,7 +139,7 @@ of this revision. Synthesis and layout rows name the revision whose RTL they hol
 | Small build layout of `hz_prac`, the same checks | 12,788 of 12,788, 0, WC setup +1,067.6 ps and hold +19.9 ps, BC setup +1,332.9 ps and hold +1.0 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_prac` | 8c69ccd (final RTL) |
 | Small build layout of `hz_csr`, the same checks | 28,387 of 28,387, 0, WC setup +696.2 ps and hold +26.5 ps, BC setup +1,363.3 ps and hold +5.5 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_csr` | 60230b6, unit RTL as final |
 | Small build layout of `hz_sched`, the same checks | 18,582 of 18,582, 0, WC setup +250.6 ps and hold +14.5 ps, BC setup +1,320.0 ps and hold +4.3 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_sched` | 8c69ccd (final RTL) |
-| Small build layout of `hz_req_queue`, the same checks | not met on the final RTL: the routing run had not ended (Synthesis and timing, section 4.3) | as above | layout step of `make pnr` with `PNR_UNITS=hz_req_queue` | 8c69ccd |
+| Small build layout of `hz_req_queue`, the same checks | 35,875 of 35,875, 0, WC setup +907.8 ps and hold +55.7 ps, BC setup +1,363.7 ps and hold +4.0 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_req_queue` | 8c69ccd (final RTL) |
 | Small build layout of `hz_dfi_if`, the same checks | 10,530 of 10,530, 0, WC setup +1,155.0 ps and hold +19.0 ps, BC setup +1,362.3 ps and hold +0.3 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_dfi_if` | 87e1c12, unit RTL as final |
 | Small build layout of `hz_bank_timing`, the same checks, timed again with the current constraints | 17,792 of 17,792, 0, WC setup +830.3 ps and hold +65.6 ps, BC setup +1,583.0 ps and hold +6.1 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_bank_timing`, then `syn/signoff.tcl` | 586b792, unit RTL as final |
 | Small build layout of `hz_axi_front` | not met: not laid out on the final RTL, and the last run, on earlier RTL, stopped in global routing | as above | layout step of `make pnr` with `PNR_UNITS=hz_axi_front` | 12128a1 and dc2fd5f |
@@ -217,11 +217,11 @@ of the suite fails on.
   another domain has a free pair, a second one is dropped, and if the first one's pair is held
   later the request waits for another candidate or a released pair (Hazelton-DMC interface
   specification, section 3.5).
-- Layout of the final RTL is shown for `hz_refresh`, `hz_prac`, `hz_sched` and `hz_csr`, and
-  `hz_dfi_if` and `hz_bank_timing` keep their layouts of unchanged RTL (Synthesis and timing,
-  section 4.3). The layout of `hz_req_queue` on the final RTL has no result: its detailed routing
-  needs about 10 GB, the first run was killed by the kernel's out-of-memory handler beside three
-  other layouts, and the second had not ended. `hz_axi_front` has no layout: its 2,600 macro input
+- Layout of the final RTL is shown for `hz_refresh`, `hz_prac`, `hz_sched`, `hz_req_queue` and
+  `hz_csr`, and `hz_dfi_if` and `hz_bank_timing` keep their layouts of unchanged RTL (Synthesis
+  and timing, section 4.3). The detailed routing of `hz_req_queue` needs about 10 GB, so beside
+  three other layouts its first run was killed by the kernel's out-of-memory handler. `hz_axi_front`
+  has no layout: its 2,600 macro input
   pins need 25 to 45 ps of added delay each for the macros' 50 ps hold and the 50 ps clock
   uncertainty, and the last run, on earlier RTL, repaired hold with the platform's hold buffer
   `HB4xp67` but stopped in global routing, congested beside the read data buffer macros
