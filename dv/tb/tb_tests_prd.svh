@@ -10,17 +10,19 @@ longint signed                 prd_ar_cycles[NUM_DOMAINS][$];
 longint signed                 prd_alert_falls[$];
 longint signed                 prd_alert_rises[$];
 bit                            prd_alert_prev = 1'b1;
-// Read column commands on slot 0: cycle, bank and domain
-longint signed                 prd_rd_cycle[$];
-int                            prd_rd_bank[$];
-int                            prd_rd_domain[$];
+// Read column commands on slot 0
+typedef struct {
+  longint signed cycle;
+  int            bank;
+  int            domain;
+} prd_rd_t;
+
+prd_rd_t                       prd_rds[$];
 
 always @(posedge clk) begin
   if (prd_quota != null && rst_n && cmd0_valid === 1'b1 && cmd0_trace_valid &&
       is_read_cmd(cmd_e'(cmd0_type))) begin
-    prd_rd_cycle.push_back(cycle);
-    prd_rd_bank.push_back(int'({cmd0_rank, cmd0_bg, cmd0_ba}));
-    prd_rd_domain.push_back(int'(cmd0_trace_domain));
+    prd_rds.push_back('{cycle, int'({cmd0_rank, cmd0_bg, cmd0_ba}), int'(cmd0_trace_domain)});
   end
   if (prd_quota != null && rst_n && cmd1_valid === 1'b1) begin
     if (cmd_e'(cmd1_type) == CMD_ACT && cmd1_trace_valid)
@@ -193,10 +195,10 @@ class prd_tests;
           break;
         end
       end
-      foreach (prd_rd_cycle[k]) begin
-        if (prd_rd_cycle[k] <= maint_cmds[i].cycle) continue;
-        if (next >= 0 && prd_rd_cycle[k] > next) break;
-        if (prd_rd_bank[k] == bank && prd_rd_domain[k] == domain) begin
+      foreach (prd_rds[k]) begin
+        if (prd_rds[k].cycle <= maint_cmds[i].cycle) continue;
+        if (next >= 0 && prd_rds[k].cycle > next) break;
+        if (prd_rds[k].bank == bank && prd_rds[k].domain == domain) begin
           served++;
           break;
         end
