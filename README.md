@@ -110,7 +110,7 @@ background and then calls `make lint`, `make elab`, `make test`, `make coverage`
 Each row of the following table gives one measured figure, the target of the requirements, the
 make target that measured it and the revision it was measured on. The figures of `make test` are
 those of the run of `.ci/run` on a clean clone of revision a4f61ca, whose RTL and tests are those
-of this revision. Synthesis and layout rows name the revision whose RTL they hold.
+of this revision but for the form of one record of `prd_quota_change`. Synthesis and layout rows name the revision whose RTL they hold.
 
 | Figure | Value | Target | Make target | Revision |
 |---|---|---|---|---|
