@@ -14,9 +14,9 @@ The controller runs from one clock (``i_clk``, 350 MHz nominal) under one synchr
 reset (``i_rst_n``). One controller cycle is 8 nCK of the DDR5-5600 command clock. ``i_alert_n`` is
 the only asynchronous input and is synchronized inside the block.
 
-The domain of every AXI request is carried in AxUSER. Every activation, ALERT stall and RFM is
-accounted to a domain, and each domain has its own queue caps, bandwidth weight, starvation
-threshold and activation budget.
+The domain of every AXI request is carried in AxUSER. Every activation, ALERT stall and RFM of a
+demand episode is accounted to a domain, and each domain has its own queue caps, bandwidth weight,
+starvation threshold and activation budget.
 
 2 Ports
 =======
@@ -300,9 +300,9 @@ R beats of one ID are returned in acceptance order, and beats of different IDs m
 RLAST marks the last beat of each burst. B responses are returned in AW order once every beat of the
 burst is in the write queue.
 
-Requests to one 64-byte block are performed in the order in which they entered the queues, except
-that two reads may pass each other. Reads enter the queue when they are split into beats and writes
-when their W beat is accepted, so the outcome seen at the port is as follows.
+Requests to one 64-byte block are performed in the order in which they entered the queues. Reads
+enter the queue when they are split into beats and writes when their W beat is accepted, so the
+outcome seen at the port is as follows.
 
 =========================================================  ========================================
 Case at the port                                           Outcome
@@ -314,9 +314,7 @@ Two writes to one block                                    Performed in W accept
 Two reads to one block                                     Performed in queue order
 =========================================================  ========================================
 
-A write is performed with its byte strobes, so bytes that it masks keep their earlier value. The
-architecture allows two reads of one block to pass each other, but this design keeps them in queue
-order, which the table above states.
+A write is performed with its byte strobes, so bytes that it masks keep their earlier value.
 
 Throttled requests and their dependants
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -460,10 +458,11 @@ episode, in which activations stop after ``STOP_BOUND`` cycles and each rank rec
 RFMab commands. With a ``STOP_BOUND`` of at most 34, the first RFM after ``i_alert_n`` falls is on
 the command slots within 63 controller cycles. Each rank's first RFMab meets the same bound, except
 that a rank inside a refresh gets it as soon as that refresh ends (the exact per-rank rule is in
-Refresh, RFM and ALERT Back-Off, section 3.2). The episode ends ``SETTLE`` cycles after the last
-RFM's tRFM has expired on both ranks with ``i_alert_n`` high. In periodic mode RFMs follow a fixed
-grid that no traffic can move, and ``QUIET`` must be at least 31 cycles at the default timing
-(Refresh, RFM and ALERT Back-Off, section 6.1.1).
+Refresh, RFM and ALERT Back-Off, section 3.2). Episodes that start before a rank's post-reset PREA
+has completed are exempt, among them one whose ALERT is low when reset ends (7). The episode
+ends ``SETTLE`` cycles after the last RFM's tRFM has expired on both ranks with ``i_alert_n`` high.
+In periodic mode RFMs follow a fixed grid that no traffic can move, and ``QUIET`` must be at least
+31 cycles at the default timing (Refresh, RFM and ALERT Back-Off, section 6.1.1).
 
 6 Registers
 ===========
@@ -589,8 +588,8 @@ gap, and a ``T_RTRS`` larger than they allow is not met.
 --------------------
 
 Each domain ``d`` has a block of shadow registers at 0x200 + 0x20 x d. The values take effect at
-the apply point (6.6). The read split uses a new ``RD_CAP`` from the cycle after the copy, because
-the read room of each domain is registered.
+the apply point (6.6). The read split uses a new ``RD_CAP`` from the second cycle after the copy,
+because the read room of each domain is registered.
 
 =======  ============  ======  ==========  ===============================================
 Offset   Name          Type    Reset       Fields
@@ -677,9 +676,10 @@ the refresh interval, or in the RFM period of its rank, that holds cycle t + 2. 
 count in the new interval or period.
 
 A pair whose count in the current interval reaches the domain's ``DOM_BUDGET`` (when it is not 0)
-issues no further ACT until the next interval boundary. A change of ``DOM_BUDGET`` takes effect at
-the interval boundary where the apply happens (6.6), and an ACT that counts in the new interval is
-compared with the new budget.
+issues no further ACT until the next interval boundary, except for the entries of a long write
+burst that is still streaming (3.4). A change of ``DOM_BUDGET`` takes effect at the interval
+boundary where the apply happens (6.6), and an ACT that counts in the new interval is compared with
+the new budget.
 
 In periodic mode each rank has its own RFM periods on the grid counted from ENABLE (e is the first
 cycle with ENABLE set, the cycle after the access phase of the CTRL write, and P is
@@ -715,7 +715,7 @@ setting exceed the cap, and it is set again in every cycle while the setting sta
 While ``i_rst_n`` is low no port accepts a transfer (AWREADY, WREADY, ARREADY and PREADY are low)
 and no command is issued. After reset the controller issues no command for a quiet time that covers
 the longest DRAM operation that may have been in progress, then issues PREA to each rank and waits
-tRP, because banks may have been open when reset arrived. AXI and APB transfers are accepted from
-the first cycle after reset. Refresh starts when ``REF_EN`` is set, and each rank is first given the
-refreshes that ``POSTPONE`` allows to be owed. An ALERT that is low when reset ends is served after
-the quiet time.
+tRP, because banks may have been open when reset arrived. AXI transfers are accepted from the
+first cycle after reset, and APB transfers are taken as 6.1 gives. Refresh starts when ``REF_EN``
+is set, and each rank is first given the refreshes that ``POSTPONE`` allows to be owed. An ALERT
+that is low when reset ends is served after the quiet time and the PREA.

@@ -73,7 +73,9 @@ other rank with its PREA.
 ``o_interval_start`` pulses in cycle e + k x tREFI (k = 1, 2, ...), where e is
 the first cycle in which ``ctrl.enable`` is 1 at the unit. The grid restarts
 when ENABLE is cleared and set again. No traffic or maintenance activity can
-move it.
+move it. A boundary in the first cycle with ENABLE clear still counts, because
+the pulse is registered, so the refresh debt of section 2 rises in that cycle
+if REF_EN is still set.
 
 2 Refresh policy
 ================

@@ -234,7 +234,6 @@ of the suite fails on.
   build runs them, but the performance tests assume the full-size bank count. The small build
   runs `small_regs`, `small_dom_alias` and `small_long_burst` in `make test`, and `single_rw` on
   its netlist in `make pnr`.
-- Two reads of one block are kept in queue order, which the specification allows but does not need.
 - A miss in write mode, read or write, can close another domain's read row before its column
   command, because only hits of the current direction protect a row and a released entry's
   starvation wait restarts (Scheduler, sections 3.1 and 7.2). In `mix_demand` seed 801 one read
@@ -253,15 +252,6 @@ of the suite fails on.
   are exempt from the 63-cycle bound. The time to the first RFM at those bounds is printed, not
   checked. The end check of an episode while a rank holds a forced claim (Refresh, RFM and ALERT
   Back-Off, section 3.3) has no test.
-- The interface specification states a few rules twice in ways that a reader must reconcile:
-  section 1 says every RFM is accounted to a domain while section 6.5 counts RFMabs outside demand
-  episodes only in `PRD_RFM`; section 3.5 says two reads of one block may pass each other while
-  its table keeps them in queue order; section 5.2 promises the first RFM within 63 cycles while
-  section 7 serves an ALERT that is low when reset ends only after the quiet time; section 6.7
-  says a pair at its budget issues no further ACT while section 3.4 exempts a streaming long
-  burst; section 6.4 gives the cycle in which a new `RD_CAP` is used, while the read split takes
-  it one cycle later; section 7 accepts APB transfers from the first cycle after reset, while
-  section 6.1 gives an access in that cycle one wait state.
 - The RTL is not formatted with one Verible option set. Most files match the defaults of
   `verible-verilog-format`, the `hz_sched` files match indented port and parameter lists, and
   `hz_ddr5_mc`, `hz_pkg`, `hz_axi_front_wr`, `hz_req_queue_entry`, `hz_ram_1r1w`, `hz_fifo` and a
