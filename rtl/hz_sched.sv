@@ -53,6 +53,7 @@ module hz_sched
 
   // Stage 1
   logic                         write_mode;
+  logic                         write_prep;
   logic       [NUM_DOMAINS-1:0] dom_credit;
   logic       [NUM_DOMAINS-1:0] dom_credit_last;
   logic       [NUM_DOMAINS-1:0] dom_weight_ok;
@@ -91,6 +92,8 @@ module hz_sched
   logic       [   WQ_DEPTH-1:0] wq_live;
   logic       [   WQ_DEPTH-1:0] wq_starve;
   logic       [   WQ_DEPTH-1:0] wq_urgent;
+  logic       [   WQ_DEPTH-1:0] wq_hit;
+  bank_idx_t                    wq_bank             [WQ_DEPTH];
   logic       [   WQ_DEPTH-1:0] wq_pending;
   domain_t                      wq_domain           [WQ_DEPTH];
   logic       [NUM_DOMAINS-1:0] wr_dom_live;
@@ -154,6 +157,8 @@ module hz_sched
     for (int i = 0; i < WQ_DEPTH; i++) begin
       wq_order_ok[i] = i_wq_entry[i].order_ok;
       wq_urgent[i]   = i_wq_entry[i].urgent;
+      wq_hit[i]      = i_wq_entry[i].row_hit;
+      wq_bank[i]     = i_wq_entry[i].bank;
       wq_pending[i]  = i_wq_entry[i].pending;
       wq_domain[i]   = i_wq_entry[i].domain;
     end
@@ -171,9 +176,13 @@ module hz_sched
     .i_dom_cfg      (i_dom_cfg),
     .i_rd_live      (|rq_live),
     .i_wr_live      (|wq_live),
-    .i_wr_urgent    (|(wq_live & wq_urgent)),
     .i_wr_avail     (wq_avail),
     .i_wq_live      (wq_live),
+    .i_wq_hit       (wq_hit),
+    .i_wq_urgent    (wq_urgent),
+    .i_wq_bank      (wq_bank),
+    .i_col_write    (col_grant.valid && col_grant.is_write),
+    .i_col_bank     (col_bank),
     .i_wq_pending   (wq_pending),
     .i_wq_domain    (wq_domain),
     .i_wr_dom_at_cap(i_wr_dom_at_cap),
@@ -181,7 +190,8 @@ module hz_sched
     .i_rd_dom_live  (rd_dom_live),
     .i_head_read    (head_next_valid && !head_next_write),
     .i_head_write   (head_next_valid && head_next_write),
-    .o_write_mode   (write_mode)
+    .o_write_mode   (write_mode),
+    .o_write_prep   (write_prep)
   );
 
   hz_sched_head u_head (
@@ -407,6 +417,7 @@ module hz_sched
     .i_enable             (i_ctrl.enable),
     .i_maint_reserve      (i_maint_reserve),
     .i_write_mode         (write_mode),
+    .i_write_prep         (write_prep),
     .i_rq_entry           (i_rq_entry),
     .i_wq_entry           (i_wq_entry),
     .i_rq_older           (i_rq_older),

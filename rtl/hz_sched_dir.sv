@@ -15,11 +15,17 @@ module hz_sched_dir
   input dom_cfg_t  i_dom_cfg[NUM_DOMAINS],
 
   // Stage 1 queue summaries
-  input logic                i_rd_live,
-  input logic                i_wr_live,
-  input logic                i_wr_urgent,
-  input logic [WQ_DEPTH-1:0] i_wr_avail,
-  input logic [WQ_DEPTH-1:0] i_wq_live,
+  input logic                     i_rd_live,
+  input logic                     i_wr_live,
+  input logic      [WQ_DEPTH-1:0] i_wr_avail,
+  input logic      [WQ_DEPTH-1:0] i_wq_live,
+  input logic      [WQ_DEPTH-1:0] i_wq_hit,
+  input logic      [WQ_DEPTH-1:0] i_wq_urgent,
+  input bank_idx_t                i_wq_bank  [WQ_DEPTH],
+
+  // Write column command granted
+  input logic      i_col_write,
+  input bank_idx_t i_col_bank,
 
   // Write allowance per domain
   input logic    [   WQ_DEPTH-1:0] i_wq_pending,
@@ -32,7 +38,8 @@ module hz_sched_dir
   input logic i_head_read,
   input logic i_head_write,
 
-  output logic o_write_mode
+  output logic o_write_mode,
+  output logic o_write_prep
 );
 
   // Read time after a write turn that only a write cap or an urgent write
@@ -68,11 +75,18 @@ module hz_sched_dir
   logic                   wr_live_r;
   logic                   wr_urgent_r;
   logic                   wr_cap_r;
+  logic                   urgent_ready_r;
+  logic                   cap_ready_r;
   logic                   head_read_r;
   logic                   head_write_r;
 
   logic [    COUNT_W-1:0] dom_pending  [NUM_DOMAINS];
   logic [NUM_DOMAINS-1:0] dom_full;
+  logic [   WQ_DEPTH-1:0] wq_ready;
+  logic [   WQ_DEPTH-1:0] wq_fresh;
+  logic [  NUM_BANKS-1:0] turn_bank_r;
+  logic [  NUM_BANKS-1:0] turn_bank_nxt;
+  logic                   turn_fresh_r;
 
   logic                   unused_ctrl;
   logic                   idle_run;
@@ -89,6 +103,8 @@ module hz_sched_dir
   logic [   WQ_DEPTH-1:0] turn_set_r;
   logic [   WQ_DEPTH-1:0] turn_set_nxt;
   logic                   turn_live_r;
+  logic                   turn_ready_r;
+  logic                   turn_first;
   logic                   solo_done;
   logic                   turn_left;
   logic                   turn_served;
@@ -112,23 +128,50 @@ module hz_sched_dir
   // ===========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      avail_r      <= '0;
-      wr_count_r   <= '0;
-      rd_live_r    <= 1'b0;
-      wr_live_r    <= 1'b0;
-      wr_urgent_r  <= 1'b0;
-      wr_cap_r     <= 1'b0;
-      head_read_r  <= 1'b0;
-      head_write_r <= 1'b0;
+      avail_r        <= '0;
+      wr_count_r     <= '0;
+      rd_live_r      <= 1'b0;
+      wr_live_r      <= 1'b0;
+      wr_urgent_r    <= 1'b0;
+      wr_cap_r       <= 1'b0;
+      urgent_ready_r <= 1'b0;
+      cap_ready_r    <= 1'b0;
+      head_read_r    <= 1'b0;
+      head_write_r   <= 1'b0;
     end else begin
-      avail_r      <= i_wr_avail;
-      wr_count_r   <= wr_count;
-      rd_live_r    <= i_rd_live;
-      wr_live_r    <= i_wr_live;
-      wr_urgent_r  <= i_wr_urgent;
-      wr_cap_r     <= |(dom_full & i_wr_dom_live);
-      head_read_r  <= i_head_read;
-      head_write_r <= i_head_write;
+      avail_r        <= i_wr_avail;
+      wr_count_r     <= wr_count;
+      rd_live_r      <= i_rd_live;
+      wr_live_r      <= i_wr_live;
+      wr_urgent_r    <= |(i_wq_live & i_wq_urgent);
+      wr_cap_r       <= |(dom_full & i_wr_dom_live);
+      urgent_ready_r <= |(wq_ready & i_wq_urgent);
+      cap_ready_r    <= |(wq_ready & cap_entry);
+      head_read_r    <= i_head_read;
+      head_write_r   <= i_head_write;
+    end
+  end
+
+  // ===========================================================================
+  // Writes ready for data, and banks written in this turn
+  // ===========================================================================
+  assign wq_ready = i_wq_live & i_wq_hit;
+
+  // A live write in a bank that the turn has not written yet opens its row
+  // while other banks move data. A miss behind a write of the turn in its own
+  // bank waits out the write recovery and tRP, so it does not hold the turn.
+  always_comb begin
+    for (int i = 0; i < WQ_DEPTH; i++) begin
+      wq_fresh[i] = i_wq_live[i] && !turn_bank_r[i_wq_bank[i]];
+    end
+  end
+
+  always_comb begin
+    turn_bank_nxt = turn_bank_r;
+    if (dir_r == DIR_READ) begin
+      turn_bank_nxt = '0;
+    end else if (i_col_write) begin
+      turn_bank_nxt[i_col_bank] = 1'b1;
     end
   end
 
@@ -189,25 +232,37 @@ module hz_sched_dir
   // The oldest starving entry sets the direction over every other trigger.
   // A domain at its cap or an urgent write starts a solo turn, which costs the
   // other domains two turnarounds, so solo turns are spaced by TRIGGER_GAP
-  // cycles, and cap turns also by their debt. A solo turn serves every write
-  // that the domains at their cap had queued when it started. Ending it when
-  // the domain falls below its cap would leave the rest of its writes for the
-  // next turn, one gap later.
-  assign solo_trigger = (wr_urgent_r || (wr_cap_r && (debt_r == '0))) &&
-                        (gap_r == '0);
+  // cycles, and cap turns also by their debt. A solo turn serves the writes
+  // that the domains at their cap had queued when it started, but only while
+  // one of them or an urgent write hits an open row. Its misses are opened in
+  // read mode, where the write queue wins row ties while a trigger waits for
+  // nothing else, so that writes missing in one bank take the bus only for
+  // their data.
+  assign solo_trigger = (urgent_ready_r || (cap_ready_r && (debt_r == '0))) && (gap_r == '0);
+  assign o_write_prep = i_ctrl.enable && (dir_r == DIR_READ) && (gap_r == '0) &&
+                        (wr_urgent_r || (wr_cap_r && (debt_r == '0)));
   assign want_write = head_write_r ||
                       (!head_read_r && ((wr_count_r >= i_ctrl.wq_high) || solo_trigger ||
                                         idle_done));
   // Write mode ends inside its hold time once no write is left to serve, because
   // the rest of the hold would leave the data bus idle. The turnaround that the
   // hold protects has then already been paid.
-  assign write_done = (dir_r == DIR_WRITE) && !wr_live_r && rd_live_r && !head_write_r;
+  // A solo turn ends there too once its writes only miss behind its own
+  // writes, or wait on a stall, because the bus would idle until their rows
+  // open.
+  assign write_done = (dir_r == DIR_WRITE) && rd_live_r && !head_write_r &&
+                      (!wr_live_r || (solo_r && solo_done));
 
-  assign solo_done = !turn_live_r && !wr_urgent_r;
+  // The ready summaries of the turn lag its set by one cycle
+  assign turn_first = (hold_r == HOLD_W'(MODE_HOLD - 1));
+  assign solo_done = !turn_first && !turn_ready_r && !(turn_fresh_r && !stall_full) &&
+                     !urgent_ready_r && (!(turn_live_r || wr_urgent_r) || rd_live_r);
   assign want_read = head_read_r ||
                      (!head_write_r &&
                       ((solo_r ? solo_done :
-                        ((wr_count_r <= i_ctrl.wq_low) && !wr_urgent_r && !wr_cap_r)) ||
+                        ((wr_count_r <= i_ctrl.wq_low) &&
+                         ((!wr_urgent_r && !wr_cap_r) ||
+                          (rd_live_r && !urgent_ready_r && !cap_ready_r)))) ||
                        (!wr_live_r && rd_live_r)));
 
   always_comb begin
@@ -324,6 +379,9 @@ module hz_sched_dir
       gap_r         <= '0;
       turn_set_r    <= '0;
       turn_live_r   <= 1'b0;
+      turn_ready_r  <= 1'b0;
+      turn_fresh_r  <= 1'b0;
+      turn_bank_r   <= '0;
       turn_dom_r    <= '0;
       stall_r       <= '0;
       live_weight_r <= '0;
@@ -338,6 +396,9 @@ module hz_sched_dir
       gap_r         <= gap_nxt;
       turn_set_r    <= turn_set_nxt;
       turn_live_r   <= |(turn_set_r & i_wq_live);
+      turn_ready_r  <= |(turn_set_r & wq_ready);
+      turn_fresh_r  <= |(turn_set_r & wq_fresh);
+      turn_bank_r   <= turn_bank_nxt;
       turn_dom_r    <= turn_dom_nxt;
       stall_r       <= stall_nxt;
       live_weight_r <= live_weight;
@@ -380,6 +441,12 @@ module hz_sched_dir
                    !((dir_r == DIR_WRITE) && solo_r) |=> (stall_r == '0));
   a_stall_max :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(stall_r) <= STALL_LIMIT);
+  a_solo_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (dir_r == DIR_READ) && (dir_nxt == DIR_WRITE) && solo_nxt |->
+                   urgent_ready_r || cap_ready_r);
+  a_prep_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_write_prep |-> (dir_r == DIR_READ));
   a_count_max :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(wr_count_r) <= WQ_DEPTH);
 `endif

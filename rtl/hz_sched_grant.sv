@@ -10,6 +10,7 @@ module hz_sched_grant
   input logic i_enable,
   input logic i_maint_reserve,
   input logic i_write_mode,
+  input logic i_write_prep,
 
   // Queue state
   input entry_t                i_rq_entry[RQ_DEPTH],
@@ -227,10 +228,11 @@ module hz_sched_grant
     .o_row_domain     (wr_row_domain)
   );
 
-  // Row pick across the queues: higher class first, then the current direction
+  // Row pick across the queues: higher class first, then the current direction,
+  // or the writes while a write turn waits for their rows to open
   assign row_pick_write = wr_row_valid &&
                           (!rd_row_valid || (wr_row_class < rd_row_class) ||
-                           ((wr_row_class == rd_row_class) && i_write_mode));
+                           ((wr_row_class == rd_row_class) && (i_write_mode || i_write_prep)));
 
   always_comb begin
     col_grant_nxt  = '0;
