@@ -176,7 +176,8 @@ below, highest first.
      - any, but only while no domain with activation credit has live row work
 
 Each queue picks its best row candidate. The higher class wins, and in a tie the queue of the
-current direction wins. Only the head's queue can offer class 0.
+current direction wins, or the write queue while a solo trigger waits only for a hit (section 5).
+Only the head's queue can offer class 0.
 
 When the head is a column candidate but the previous column grant masks it (another rank, the same
 bank group or the other direction), stage 2 grants no column command in that cycle. Otherwise a
@@ -262,30 +263,43 @@ below.
      - Condition
    * - read to write
      - the head is a write, or, with no head that is a read, any of: write count at least
-       ``ctrl.wq_high``, a live urgent write, a domain at its write cap with a live write, or
-       ``ctrl.rd_idle`` cycles with no live read while a write is live
+       ``ctrl.wq_high``, a live urgent write that hits, a domain at its write cap with a live write
+       that hits, or ``ctrl.rd_idle`` cycles with no live read while a write is live
    * - write to read
      - the head is a read, or, with no head that is a write, either: write count at most
-       ``ctrl.wq_low`` with no live urgent write and no domain at its write cap with a live write
-       (in a solo turn, no live write of the turn's set and no live urgent write), or no live write
-       while a read is live
+       ``ctrl.wq_low`` with no live urgent write and no domain at its write cap with a live write,
+       or with a read live and none of these writes a hit (in a solo turn, the end of the turn
+       given below), or no live write while a read is live
 
 The head alone sets the direction while it exists, so starving entries of the other direction wait
 for their turn as the head.
 
 Write mode ends inside its hold time once no write is live while a read is, because the rest of the
-hold would leave the data bus idle.
+hold would leave the data bus idle. A solo turn also ends inside its hold time.
 
 A write turn that was started only by a domain at its write cap or by an urgent write is a solo
 turn. It costs the other domains two turnarounds, so after it neither of these two triggers can
 start another for ``TRIGGER_GAP`` = 16 x ``MODE_HOLD`` = 256 cycles. The watermarks, the read idle
-time and the head are not affected. When a solo turn starts, the pending writes of every domain at
-its write cap are recorded as the turn's set, and the turn lasts until none of them is live and no
-urgent write is live. The cap and the low watermark do not extend it, so the writes that a domain
-refills during the turn wait for the next one. A solo turn in which the write count reaches
-``ctrl.wq_high`` continues as a watermark turn and starts no gap. A solo turn that ends while writes
-of its set are still pending, because they were stuck or the head took the direction, starts no gap
-either, so those writes can start the next turn as soon as the debt allows.
+time and the head are not affected. Both triggers need a live write of their own kind that hits, so
+a solo turn starts with data to move. While the gap and the debt allow a trigger and it waits only
+for a hit, the write queue also wins ties of the row pick in read mode (section 3.2), so the rows of
+these writes open while reads move data.
+
+When a solo turn starts, the pending writes of every domain at its write cap are recorded as the
+turn's set. The turn lasts while a write of its set or an urgent write is a live hit, or while a
+write of its set is live in a bank to which the turn has granted no write yet and the turn has
+served a write of its set within the last ``STALL_LIMIT`` cycles (below). Otherwise it ends, unless
+no read is live while a write of its set or an urgent write still is. Rows of other banks open while
+the turn moves data, but a miss behind a write of the turn in its own bank waits out the write
+recovery, tRP and tRCD (about 29 cycles at the reset timing), in which the data bus would idle, so
+that miss goes to a later turn. Writes that miss in one bank are therefore served one per turn, each
+turn as long as its column command and the pipeline, with the turnarounds around it. The cap and the
+low watermark do not extend a solo turn, so the writes that a domain refills during the turn wait
+for the next one. A solo turn in which the write count reaches ``ctrl.wq_high`` continues as a
+watermark turn and starts no gap. A solo turn that ends while writes of its set are still pending,
+because they were stuck, missed behind the turn's own writes or the head took the direction, starts
+no gap either, so those writes can start the next turn as soon as the debt allows and one of them
+hits.
 
 A domain at its write cap also pays for the time of its solo turns. Every charged cycle of a solo
 turn adds the sum of the weights of the domains with a live read or write to a debt, and every cycle
@@ -301,14 +315,16 @@ A cycle is charged unless the turn has served none of the writes of its set for 
 ``MODE_HOLD``, 32 cycles), counted from the start of the turn or from its last served write. A write
 is held that long by a refresh or an RFM of its rank, whose time the domain did not cause (tRFC1,
 tRFCsb and tRFM are 104, 46 and 123 cycles at the reset timing), while the bank rules in the way of
-one write add up to less (tRAS, tRP and tRCD are 12, 6 and 6 cycles). Such a stall still holds the
-direction, because the writes stay live. Charging it would push the next turn out by W / w times
-tRFC1, about 400 cycles for W / w = 4. The charge resumes with the next write that the turn serves.
+one write add up to less (tRAS, tRP and tRCD are 12, 6 and 6 cycles). A refresh or RFM blocks the
+columns of its rank, so the writes of the set are stuck and the turn ends while a read is live.
+Charging such a stall would push the next turn out by W / w times tRFC1, about 400 cycles for W / w =
+4. The charge resumes with the next write that the turn serves.
 
 A domain that keeps itself at its write cap therefore takes at most one turn from the others every
 256 cycles, or every time its debt is paid if that is longer, after each turn that served its set.
 When the debt is paid inside the gap, each of its writes is served within the rest of one turn, the
-gap and the next turn, unless a block or the head intervenes. Ending the turn as soon as the domain
+gap and the next turn, unless a block, the head or a miss behind the turn's own writes intervenes.
+Such a miss starts no gap, so it waits for the debt and for its row to open. Ending the turn as soon as the domain
 falls below its cap would serve only part of its writes and leave the rest for one or two further
 gaps. The starvation bound of section 7 is not changed, because the head still sets the direction
 over a solo turn.
