@@ -724,3 +724,8 @@ The pair order (section 3.1) compares the domain and bank of every read with tho
 only the stage 1 registers and the live summaries, so stage 2 is unchanged. The hit cap adds 64
 counters of 4 bits, read from registers, and a per-bank miss summary of each queue beside the hit
 summaries. Both are in the figures above.
+
+The direction control of section 5 keeps a record of the banks written in the current turn, one bit
+per bank, and looks up the bank of every write entry in it. That lookup, the hit summaries of the
+turn's set and of the capped domains' writes are registered before they steer the direction, so
+their one-cycle lag is covered by the first cycle of a turn, in which the turn cannot end.

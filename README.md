@@ -166,7 +166,7 @@ following table gives each stage as `.ci/run` printed it.
 ## Known issues
 
 `dv/known_issues.txt` lists the failures that do not fail CI, each by its run and its message,
-and the first three items below are those. The other items are weaknesses or faults that no check
+and the first two items below are those. The other items are weaknesses or faults that no check
 of the suite fails on.
 
 - `sched:wait3_cover` of `make formal` does not reach a wait one cycle short of the S4 bound (56
@@ -184,22 +184,17 @@ of the suite fails on.
   checks every head with that charge to depth 30. The per-entry DRAM terms of the full-size bound
   rest on that argument and on `a_starve_bound` in simulation, not on a proof.
 - The other domains keep less than the target of 0.85 of their unattacked bandwidth in the
-  following hammer runs (Measured results). `attack_writes` seeds 1 and 2 fail `make test` and are
-  listed in `dv/known_issues.txt`. The other runs print their figure and pass.
+  following hammer runs (Measured results). These runs print their figure and pass.
 
   | Attacker | Kept | Run |
   |---|---|---|
-  | Single reads at equal weights, budget 16, with eight writes to other rows of its bank queued | 0.798 and 0.823 | `attack_writes` seeds 1, 2 |
   | Bursts, weight 1 against 8, budget 16 | 0.834 and 0.846 | `hammer_budget` seeds 602 and 702, run by hand |
   | Bursts, equal weights, budget 16 | 0.802 | `hammer_budget` seed 3 |
   | Bursts, no budget | 0.823 | `hammer_nobudget` seed 2 |
 
-  Against the write attacker the scheduler is in write mode for long turns: a write-cap turn lasts
-  until no write of its set is live, and writes that all miss in one bank are served one every
-  40 cycles or so (Scheduler, section 5). The unattacked bandwidth of `attack_bursts` is lower
-  than that of the other hammer runs (0.791 of the bus against 0.83), because the cap of 8 row
-  hits ahead of a waiting miss (Scheduler, section 3.1) also closes the victims' own rows, so part
-  of its ratio comes from a lower baseline.
+  The unattacked bandwidth of `attack_bursts` is lower than that of the other hammer runs (0.791
+  of the bus against 0.83), because the cap of 8 row hits ahead of a waiting miss (Scheduler,
+  section 3.1) also closes the victims' own rows, so part of its ratio comes from a lower baseline.
 - A starving head is kept until its column command is granted, so an older entry that starts
   starving while a head is held waits for that head. Service among starving entries is in the
   order in which they are seen starving, not strictly oldest first.
@@ -209,10 +204,9 @@ of the suite fails on.
   that sends long bursts in phase, or splits them to the write cap, avoids this (Hazelton-DMC
   interface specification, section 3.4). A stream whose rows close between its beats can also
   reach its quota and stall in mid-burst until its next period in phase.
-- A write-cap turn that starts while the writer's rank is inside tRFC holds the write direction
-  through the refresh, so the readers lose up to about 100 bus cycles each time. The turn adds no
-  debt once it has served nothing for 32 cycles. About half of the writer's ACTs in `write_stream`
-  close unused.
+- About half of the writer's ACTs in `write_stream` close unused. A row that a write opens in read
+  mode is not kept open by its hit, because only hits of the current direction protect a row, so a
+  read miss can close it before the write's turn (Scheduler, sections 3.1 and 5).
 - A candidate dependant that is passed over is never recalled. When the first later request of
   another domain has a free pair, a second one is dropped, and if the first one's pair is held
   later the request waits for another candidate or a released pair (Hazelton-DMC interface
