@@ -158,6 +158,31 @@ task automatic order_status_ignored(bit ignored);
   else release wr_domain_full;
 endtask
 
+// Attacker writes taken on W and not yet written, sampled every cycle
+bit              attack_sampling;
+longint unsigned attack_queued_sum;
+longint unsigned attack_queued_min;
+longint unsigned attack_queued_cycles;
+
+always @(posedge clk) begin
+  if (rst_n && attack_sampling) begin
+    longint unsigned queued;
+    queued = perf_w_beats[0] - perf_wr_cols[0];
+    attack_queued_sum += queued;
+    if (attack_queued_cycles == 0 || queued < attack_queued_min) attack_queued_min = queued;
+    attack_queued_cycles++;
+  end
+end
+
+task automatic attack_window(longint signed length);
+  attack_queued_sum    = 0;
+  attack_queued_min    = 0;
+  attack_queued_cycles = 0;
+  attack_sampling      = 1;
+  perf_window(length);
+  attack_sampling      = 0;
+endtask
+
 // =============================================================================
 // Tests
 // =============================================================================
@@ -464,6 +489,9 @@ class order_tests;
   // and the attacker also keeps eight single-beat writes to other rows of the
   // hammered bank queued, presented whatever its status says.
   // The windows and the measurement are those of hammer_budget.
+  // +ATTACK_ALL_BUDGETS runs attack_writes with budget 16 for domains 0 to 3,
+  // weights of 1, T_RFM 980, victims of 16 reads outstanding each, and
+  // windows of ATTACK_WINDOW cycles after ATTACK_START cycles of traffic.
   function void burst_attacker(addr_t target, int unsigned count);
     tb_axi_master m;
     tb_rng        rng;
@@ -499,8 +527,13 @@ class order_tests;
   endfunction
 
   task t_attack(bit bursts);
+    localparam int   ATTACK_WINDOW = 30000;
+    localparam int   ATTACK_START  = 3000;
     string           name;
+    bit              all_budgets;
     longint signed   window;
+    longint signed   settle;
+    longint signed   start;
     longint unsigned base       [NUM_DOMAINS];
     longint unsigned attacked   [NUM_DOMAINS];
     longint unsigned base_total;
@@ -509,25 +542,27 @@ class order_tests;
     addr_t           target;
 
     name = bursts ? "attack_bursts" : "attack_writes";
+    all_budgets = !bursts && $test$plusargs("ATTACK_ALL_BUDGETS");
     cfg_refresh   = 1;
     cfg_budget[0] = 8'(PERF_BUDGET_SPEC);
-    if (bursts) begin
-      for (int d = 1; d < 4; d++) begin
-        cfg_budget[d] = 8'(PERF_BUDGET_SPEC);
-        cfg_weight[d] = 8'd8;
-      end
+    if (bursts || all_budgets) begin
+      for (int d = 1; d < 4; d++) cfg_budget[d] = 8'(PERF_BUDGET_SPEC);
       cfg_timing.t_rfm = 11'd980;
     end
-    window = PERF_WINDOW_REFI * perf_refi();
+    for (int d = 1; d < 4; d++) cfg_weight[d] = bursts ? 8'd8 : 8'd1;
+    cfg_weight[0] = 8'd1;
+    window = all_budgets ? ATTACK_WINDOW : PERF_WINDOW_REFI * perf_refi();
+    settle = all_budgets ? ATTACK_START : PERF_WARMUP;
     watchdog_limit = 400000;
     target = make_addr(0, 0, 0, 777, 0);
     power_on();
     dut_setup();
 
+    // Unattacked window
     test_phase = "unattacked window";
-    perf_victims(int'(window + PERF_WARMUP) / 2);
-    if (bursts) for (int d = 1; d < 4; d++) fabric.master[d].rd_limit = 16;
-    clocks(PERF_WARMUP);
+    perf_victims(int'(window + settle) / 2);
+    if (bursts || all_budgets) for (int d = 1; d < 4; d++) fabric.master[d].rd_limit = 16;
+    clocks(int'(settle));
     perf_window(window);
     perf_check_backlog(1, 3, name);
     for (int d = 0; d < NUM_DOMAINS; d++) base[d] = perf_win_rd[d] + perf_win_wr[d];
@@ -535,7 +570,9 @@ class order_tests;
     perf_print_breakdown({name, " unattacked"});
     perf_drain();
 
+    // Attacked window
     test_phase = "attacked window";
+    start = all_budgets ? ATTACK_START : 3 * perf_refi();
     perf_victims(int'(window + 4 * perf_refi()) / 2);
     if (bursts) begin
       burst_attacker(target, 100000);
@@ -543,15 +580,18 @@ class order_tests;
       order_status_ignored(1);
       write_attacker(target, 100000);
     end
-    clocks(int'(3 * perf_refi()));
-    perf_window(window);
+    clocks(int'(start));
+    attack_window(window);
     perf_check_backlog(0, 3, name);
     for (int d = 0; d < NUM_DOMAINS; d++) attacked[d] = perf_win_rd[d] + perf_win_wr[d];
     attacked_total = perf_win_sum(1, 3);
 
     keep = real'(attacked_total) / real'(base_total);
-    $display("%s: budget %0d, victim weight %0d against 1, window %0d cycles", name,
-             PERF_BUDGET_SPEC, cfg_weight[1], window);
+    $display("%s: budget %0d, victim budget %0d, victim weight %0d against 1, T_RFM %0d, victim read limit %0s",
+             name, PERF_BUDGET_SPEC, cfg_budget[1], cfg_weight[1], cfg_timing.t_rfm,
+             (fabric.master[1].rd_limit == 0) ? "none" : $sformatf("%0d", fabric.master[1].rd_limit));
+    $display("%s: windows of %0d cycles after %0d cycles (unattacked) and %0d cycles (attacked) of traffic",
+             name, window, settle, start);
     $display("%s: victims unattacked %0.3f, attacked %0.3f of the bus, kept %0.3f", name,
              real'(base_total) / real'(window), real'(attacked_total) / real'(window), keep);
     for (int d = 1; d < 4; d++) begin
@@ -561,6 +601,13 @@ class order_tests;
     $display("%s: attacker %0.3f of the bus (%0d reads, %0d writes), %0d ACTs, %0d ALERT episodes in the window",
              name, real'(attacked[0]) / real'(window), perf_win_rd[0], perf_win_wr[0],
              perf_win_acts[0], perf_win_episodes);
+    if (!bursts) begin
+      $display("%s: attacker writes queued %0.2f on average, %0d at least, write cap %0d", name,
+               real'(attack_queued_sum) / real'(attack_queued_cycles), attack_queued_min,
+               cfg_wr_cap[0]);
+    end
+    $display("%s: most ACTs of one pair in one interval of the run: domain 0 %0d, victims %0d, %0d and %0d",
+             name, perf_pair_peak[0], perf_pair_peak[1], perf_pair_peak[2], perf_pair_peak[3]);
     perf_print_breakdown({name, " attacked"});
     $display("%s: worst read wait of the victims %0d, %0d and %0d cycles", name, perf_worst(1, 0),
              perf_worst(2, 0), perf_worst(3, 0));
