@@ -407,10 +407,8 @@ the same columns as section 1.
        ran on while it was held, so writes released at a boundary turned starving at once.
      - An open row that has served 8 column commands while a miss of the current direction waits
        in its bank may be closed for that miss (Scheduler, section 3.1). A held entry's wait
-       restarts when it is released (Scheduler, section 7.2). Long write-cap turns of writes that
-       all miss in one bank are not changed.
-     - Top-level ``attack_bursts`` seeds 1 and 2 (pass), ``attack_writes`` seeds 1 and 2 (fail,
-       listed as known issues), unit ``hz_req_queue`` ``starve_restart``.
+       restarts when it is released (Scheduler, section 7.2). Write-cap turns are L17.
+     - Top-level ``attack_bursts`` seeds 1 and 2, unit ``hz_req_queue`` ``starve_restart``.
    * - L13
      - medium
      - A long write burst to rank 1 was taken 21 cycles before rank 1's first period start,
@@ -447,3 +445,17 @@ the same columns as section 1.
        corners with placement parasitics, so paths through several units and hold between units
        are checked on one clock tree.
      - Placement step of ``make pnr`` (``syn/place_timing.tcl``, Synthesis and timing, section 4).
+   * - L17
+     - high
+     - A domain hammers one row with single reads and keeps eight writes to other rows of its bank
+       queued, so it stays at its write cap. Each cap turn served its writes one per PRE, ACT and
+       write recovery, about 29 cycles each, and held write mode until none was live, so the
+       other three domains kept 0.79 to 0.83 of their unattacked bandwidth, with the attacker's
+       writes taking 0.5 percent of the bus.
+     - The cap and urgent triggers need a write of their kind that hits. While such a trigger
+       waits only for a hit, the write queue wins row-pick ties in read mode. A solo turn ends
+       once its set holds no hit and no live write in a bank that the turn has not yet written,
+       also inside its hold time (Scheduler, section 5).
+     - Top-level ``attack_writes`` seeds 1 to 6 and, with every domain at budget 16 and T_RFM
+       980, seeds 11 to 16, ``write_stream`` seeds 1 to 6, unit ``hz_sched`` direction tests
+       (Scheduler, section 8).
