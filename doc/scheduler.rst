@@ -671,6 +671,25 @@ and 2.
    * - dir_throttled
      - throttled writes above the high watermark, no direction change
      - pass
+   * - dir_cap_ready
+     - three writes of a domain at its write cap miss in one bank that is held not ready beside a
+       read backlog, and no write mode follows in 300 cycles. After the release they are served in
+       three turns, each of which starts with one of them a hit and serves that write alone. A
+       capped write then wins the row pick tie against reads of the same class in read mode, loses
+       it while the trigger gap runs, and its turn starts at least ``TRIGGER_GAP`` cycles after the
+       last
+     - pass
+   * - dir_turn_bank
+     - a solo turn whose set holds a hit and a miss in one bank and misses in two banks that wait
+       for tRC. The misses of the other banks are served in the turn, and the miss behind the hit is
+       left for a later turn, which starts with that write a hit and without a trigger gap. The
+       case runs with weights of 0, which make no debt, and with weights 4 and 1 for the reader and
+       the writer, where the later turn waits at least 5 times the length of the first
+     - pass
+   * - dir_turn_stall
+     - a solo turn whose other write is in a bank held not ready, beside a read backlog, ends at
+       least ``STALL_LIMIT`` and at most ``STALL_LIMIT`` + 4 cycles after its last served write
+     - pass
    * - share_3to1
      - weights 3 and 1 with a third domain holding a write that never becomes eligible, ratio 3.07
        and 3.08

@@ -498,6 +498,315 @@ task automatic test_dir_throttled();
 endtask
 
 // ===========================================================================
+// Solo turns that wait for hits
+// ===========================================================================
+localparam int MODE_HOLD   = 16;
+localparam int TRIGGER_GAP = 16 * MODE_HOLD;
+localparam int STALL_LIMIT = 2 * MODE_HOLD;
+// The direction logic sees a served write through the stage 1 summaries and
+// its own registers, so a stalled turn may last this much past STALL_LIMIT
+localparam int STALL_SLACK = 4;
+
+// First bus cycle from `from` on with a column command of entry k, or -1
+function automatic longint col_bus_cycle(int k, longint from);
+  foreach (col_log[n]) begin
+    if (col_log[n].entry == k && col_log[n].cycle >= from) begin
+      return col_log[n].cycle;
+    end
+  end
+  return -1;
+endfunction
+
+// First bus cycle from `from` on with an ACT of entry k, or -1
+function automatic longint act_bus_cycle(int k, longint from);
+  foreach (row_log[n]) begin
+    if (row_log[n].entry == k && row_log[n].cmd == CMD_ACT && row_log[n].cycle >= from) begin
+      return row_log[n].cycle;
+    end
+  end
+  return -1;
+endfunction
+
+// Write column commands on the bus in cycles from..to
+function automatic int writes_served(longint from, longint to);
+  int count;
+  count = 0;
+  foreach (col_log[n]) begin
+    count += int'(col_log[n].cycle >= from && col_log[n].cycle <= to &&
+                  ent[col_log[n].entry].is_write);
+  end
+  return count;
+endfunction
+
+// Row open for a few cycles only, so tRAS still holds its PRE
+function automatic void open_recent(int bank, int row);
+  preload_open(bank, row);
+  t_act[bank] = 8 * cycle;
+endfunction
+
+// Bank closed shortly after an ACT, so tRC holds the next ACT
+function automatic void closed_recent(int bank, longint age);
+  bank_open[bank] = 1'b0;
+  t_act[bank]     = 8 * cycle - age;
+  t_pre[bank]     = t_act[bank] + T_RAS;
+  close_bank(bank);
+endfunction
+
+// A capped domain whose three writes miss in one bank, beside a read backlog,
+// gets no write mode while the bank is held not ready. After the release each
+// turn starts with one of the writes a hit and serves that write alone. Then
+// the capped write wins the row pick tie against reads of the same class in
+// read mode, except while the trigger gap runs.
+task automatic test_dir_cap_ready();
+  int     bank;
+  int     waited;
+  int     write_entry;
+  int     turns;
+  int     acts;
+  longint turn_start;
+  longint turn_end;
+  bit     hit_at_start;
+
+  bank         = bank_index(1, 3, 2);
+  rank_mask    = 1;
+  ctrl.rd_idle = 16'd2000;
+  read_backlog();
+  start();
+  run_cycles(50);
+
+  // Writes at the cap that cannot open their row
+  slow_bank    = bank;
+  force_cap[1] = 1'b1;
+  for (int n = 0; n < 3; n++) begin
+    push(1'b1, 1, bank, 9 + n, n, 1'b0);
+  end
+  wait_fifo();
+  run_cycles(300);
+  check(mode_flips == 0, $sformatf(
+        "%0d direction changes while every capped write misses", mode_flips));
+
+  // One write per turn, each turn opened by a hit
+  slow_bank = -1;
+  turns     = 0;
+  while (pending_writes() > 0 && turns < 4) begin
+    wait_mode(1'b1, 400, waited);
+    if (!write_mode) begin
+      break;
+    end
+    turn_start   = cycle;
+    hit_at_start = 1'b0;
+    for (int k = RQ_DEPTH; k < NUM_ENTRIES; k++) begin
+      hit_at_start |= ent[k].valid && ent[k].pending && ent[k].hit;
+    end
+    check(hit_at_start, $sformatf("turn %0d started with every capped write missing", turns));
+    wait_mode(1'b0, 200, waited);
+    turn_end = cycle;
+    turns++;
+    run_cycles(2);
+    check(writes_served(turn_start, turn_end + 2) == 1, $sformatf(
+          "turn %0d served %0d writes that miss in one bank", turns,
+          writes_served(turn_start, turn_end + 2)));
+    $display("dir_cap_ready: turn %0d from cycle %0d to %0d", turns, turn_start, turn_end);
+  end
+  check(turns == 3, $sformatf("%0d turns for three writes that miss in one bank", turns));
+  check(pending_writes() == 0, $sformatf("%0d capped writes left", pending_writes()));
+
+  // Tie of the row pick once the gap and debt allow
+  backlog_target[0] = 0;
+  drain(2000);
+  run_cycles(TRIGGER_GAP);
+  ctrl.enable <= 1'b0;
+  run_cycles(4);
+  for (int g = 1; g < NUM_BG; g++) begin
+    push(1'b0, 0, bank_index(1, g, 0), 20 + g, g, 1'b0);
+  end
+  push(1'b1, 1, bank_index(1, 0, 0), 30, 0, 1'b0);
+  wait_fifo();
+  write_entry = find_entry(1'b1, 1, bank_index(1, 0, 0), 30);
+  acts        = act_order.size();
+  ctrl.enable <= 1'b1;
+  wait_mode(1'b1, 60, waited);
+  turn_start = cycle;
+  check(write_mode, "no turn for the capped write");
+  check(act_order.size() > acts && act_order[acts] == write_entry,
+        "a read won the row pick tie against the capped write");
+  check(ent[write_entry].hit, "turn started with the capped write missing");
+  wait_mode(1'b0, 100, waited);
+  turn_end = cycle;
+
+  // No tie won while the gap runs
+  drain(500);
+  ctrl.enable <= 1'b0;
+  run_cycles(4);
+  for (int g = 1; g < NUM_BG; g++) begin
+    push(1'b0, 0, bank_index(1, g, 1), 40 + g, g, 1'b0);
+  end
+  push(1'b1, 1, bank_index(1, 0, 1), 50, 0, 1'b0);
+  wait_fifo();
+  acts = act_order.size();
+  ctrl.enable <= 1'b1;
+  run_cycles(10);
+  check(act_order.size() > acts && !ent[act_order[acts]].is_write,
+        "the capped write won a row pick tie during the trigger gap");
+  wait_mode(1'b1, 2 * TRIGGER_GAP, waited);
+  check(write_mode, "no turn after the trigger gap");
+  check(cycle - turn_end >= TRIGGER_GAP, $sformatf(
+        "turn %0d cycles after the last, inside the trigger gap", cycle - turn_end));
+  force_cap[1] = 1'b0;
+  drain(500);
+endtask
+
+// A solo turn whose set holds A1, a hit in bank X, A2, a miss behind it in X,
+// and misses B and C in banks Y and Z that wait for tRC. B and C are served in
+// the turn. A2 waits out the write recovery of A1, tRP and tRCD, so it is left
+// for a later turn that starts with A2 a hit and without a trigger gap.
+// Weights of 0 make no debt, so the later turn follows the hit of A2. Weights
+// of 4 and 1 make a debt of 5 per cycle of the first turn.
+task automatic turn_bank_round(int row, output longint turn, output longint wait_cycles);
+  int     x;
+  int     y;
+  int     z;
+  int     entry_a1;
+  int     entry_a2;
+  int     entry_b;
+  int     entry_c;
+  int     waited;
+  longint first_start;
+  longint first_end;
+  longint second_start;
+  longint second_end;
+
+  x = bank_index(1, 2, 1);
+  y = bank_index(1, 4, 1);
+  z = bank_index(1, 6, 1);
+
+  // Grants in flight would show after the enable drops
+  drain(2000);
+  ctrl.enable <= 1'b0;
+  read_backlog();
+  run_cycles(20);
+  push(1'b1, 1, x, row, 0, 1'b0);
+  push(1'b1, 1, x, row + 1, 1, 1'b0);
+  push(1'b1, 1, y, row, 2, 1'b0);
+  push(1'b1, 1, z, row, 3, 1'b0);
+  wait_fifo();
+  entry_a1 = find_entry(1'b1, 1, x, row);
+  entry_a2 = find_entry(1'b1, 1, x, row + 1);
+  entry_b  = find_entry(1'b1, 1, y, row);
+  entry_c  = find_entry(1'b1, 1, z, row);
+
+  // A1 hits a fresh row, so tRAS keeps A2's PRE off it until write mode
+  open_recent(x, row);
+  closed_recent(y, 50);
+  closed_recent(z, 50);
+  force_cap[1] = 1'b1;
+  ctrl.enable <= 1'b1;
+
+  // First turn
+  wait_mode(1'b1, 40, waited);
+  first_start = cycle;
+  check(write_mode, "no turn for the capped writes");
+  wait_mode(1'b0, 200, waited);
+  first_end = cycle;
+  check(!write_mode, "first turn kept");
+  check(ent[entry_a1].granted, "A1 not served in the first turn");
+  check(ent[entry_b].granted && ent[entry_c].granted,
+        "misses of the other banks not served in the first turn");
+  check(ent[entry_a2].pending && !ent[entry_a2].granted,
+        "A2 served in the first turn behind A1 in its bank");
+
+  // Later turn for A2
+  wait_mode(1'b1, 600, waited);
+  second_start = cycle;
+  check(write_mode, "no turn for A2");
+  check(ent[entry_a2].pending && ent[entry_a2].hit, "turn for A2 started while A2 missed");
+  check(second_start - first_end < TRIGGER_GAP, $sformatf(
+        "turn for A2 %0d cycles after the first, a trigger gap", second_start - first_end));
+  wait_mode(1'b0, 200, waited);
+  second_end = cycle;
+  run_cycles(2);
+  check(col_bus_cycle(entry_a2, second_start) >= 0, "A2 not served in its turn");
+  turn        = first_end - first_start;
+  wait_cycles = second_start - first_end;
+  $display("dir_turn_bank: first turn %0d to %0d, A2 served in cycle %0d, turn %0d to %0d",
+           first_start, first_end, col_bus_cycle(entry_a2, second_start), second_start,
+           second_end);
+  force_cap[1] = 1'b0;
+endtask
+
+task automatic test_dir_turn_bank();
+  longint turn;
+  longint wait_cycles;
+  rank_mask         = 1;
+  ctrl.rd_idle      = 16'd2000;
+  dom_cfg[0].weight = 8'd0;
+  dom_cfg[1].weight = 8'd0;
+  ctrl.enable       = 1'b0;
+  start();
+  turn_bank_round(5, turn, wait_cycles);
+
+  // Debt of the later turn
+  run_cycles(TRIGGER_GAP + 50);
+  dom_cfg[0].weight = 8'd4;
+  dom_cfg[1].weight = 8'd1;
+  turn_bank_round(7, turn, wait_cycles);
+  check(wait_cycles >= 5 * turn - 5, $sformatf(
+        "turn for A2 %0d cycles after a turn of %0d cycles at weight 1 against 5", wait_cycles,
+        turn));
+  drain(2000);
+endtask
+
+// A solo turn serves W1, a hit, while W2 in a fresh bank that is held not
+// ready cannot be served. The turn ends STALL_LIMIT cycles after W1.
+task automatic test_dir_turn_stall();
+  int     x;
+  int     y;
+  int     entry_w1;
+  int     entry_w2;
+  int     waited;
+  longint turn_start;
+  longint turn_end;
+  longint served_at;
+
+  x            = bank_index(1, 2, 1);
+  y            = bank_index(1, 5, 1);
+  rank_mask    = 1;
+  ctrl.rd_idle = 16'd2000;
+  ctrl.enable  = 1'b0;
+  read_backlog();
+  start();
+  run_cycles(20);
+  push(1'b1, 1, x, 5, 0, 1'b0);
+  push(1'b1, 1, y, 5, 1, 1'b0);
+  wait_fifo();
+  entry_w1 = find_entry(1'b1, 1, x, 5);
+  entry_w2 = find_entry(1'b1, 1, y, 5);
+  preload_open(x, 5);
+  slow_bank    = y;
+  force_cap[1] = 1'b1;
+  ctrl.enable <= 1'b1;
+
+  wait_mode(1'b1, 40, waited);
+  turn_start = cycle;
+  check(write_mode, "no turn for the capped writes");
+  wait_mode(1'b0, 300, waited);
+  turn_end  = cycle;
+  served_at = col_bus_cycle(entry_w1, turn_start);
+  check(!write_mode, "stalled turn kept");
+  check(served_at >= 0 && served_at < turn_end, "W1 not served in the turn");
+  check(ent[entry_w2].pending && !ent[entry_w2].granted, "W2 served while its bank was held");
+  check(turn_end - served_at >= STALL_LIMIT, $sformatf(
+        "turn ended %0d cycles after W1, STALL_LIMIT %0d", turn_end - served_at, STALL_LIMIT));
+  check(turn_end - served_at <= STALL_LIMIT + STALL_SLACK, $sformatf(
+        "turn ended %0d cycles after W1, STALL_LIMIT %0d", turn_end - served_at, STALL_LIMIT));
+  $display("dir_turn_stall: W1 served in cycle %0d, turn %0d to %0d", served_at, turn_start,
+           turn_end);
+  slow_bank    = -1;
+  force_cap[1] = 1'b0;
+  drain(2000);
+endtask
+
+// ===========================================================================
 // Shares and enable
 // ===========================================================================
 // Two backlogged read domains with weights 3 and 1, each holding reads in
@@ -845,6 +1154,9 @@ task automatic run_test(string name);
     "dir_idle":      test_dir_idle();
     "dir_no_write":  test_dir_no_write();
     "dir_throttled": test_dir_throttled();
+    "dir_cap_ready": test_dir_cap_ready();
+    "dir_turn_bank": test_dir_turn_bank();
+    "dir_turn_stall": test_dir_turn_stall();
     "share_3to1":    test_share_3to1();
     "share_3to1_equal": test_share_3to1_equal();
     "share_2to1":    test_share_2to1();
