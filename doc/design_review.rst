@@ -44,8 +44,9 @@ it. Tests that fail are named with their result and are listed in dv/known_issue
        reads are pending, and WREADY low stops every domain.
      - Whole-burst reservation at AW. Write mode also starts when a domain with queued writes is at
        its write cap, or when no read has been eligible for the read idle time. A turn started by a
-       write cap lasts until the writes of the capped domains recorded at its start are served, and
-       the next such turn waits until a debt scaled by the domains' weights is repaid.
+       write cap serves the writes of the capped domains recorded at its start while they hit or
+       open rows in banks it has not written (L17), and the next such turn waits until a debt
+       scaled by the domains' weights is repaid.
      - Top-level ``write_stream`` seeds 1 to 6 (the writer must be served within half its
        starvation threshold, with its write bandwidth and W stall cycles reported in the README),
        unit ``hz_sched`` direction tests, ``dir_cap_turn`` and ``dir_cap_share``. The starvation

@@ -283,7 +283,9 @@ start another for ``TRIGGER_GAP`` = 16 x ``MODE_HOLD`` = 256 cycles. The waterma
 time and the head are not affected. Both triggers need a live write of their own kind that hits, so
 a solo turn starts with data to move. While the gap and the debt allow a trigger and it waits only
 for a hit, the write queue also wins ties of the row pick in read mode (section 3.2), so the rows of
-these writes open while reads move data.
+these writes open while reads move data. The tie does not raise a row class, so the writes of a
+domain of weight 0, which never has activation credit (section 6), open their rows only in cycles
+in which no domain with credit has live row work.
 
 When a solo turn starts, the pending writes of every domain at its write cap are recorded as the
 turn's set. The turn lasts while a write of its set or an urgent write is a live hit, or while a
