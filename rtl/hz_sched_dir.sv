@@ -254,7 +254,7 @@ module hz_sched_dir
                       (!wr_live_r || (solo_r && solo_done));
 
   // The ready summaries of the turn lag its set by one cycle
-  assign turn_first = (hold_r == HOLD_W'(MODE_HOLD - 1));
+  assign turn_first = (int'(hold_r) == MODE_HOLD - 1);
   assign solo_done = !turn_first && !turn_ready_r && !(turn_fresh_r && !stall_full) &&
                      !urgent_ready_r && (!(turn_live_r || wr_urgent_r) || rd_live_r);
   assign want_read = head_read_r ||
