@@ -463,6 +463,11 @@ class order_tests;
   // attack_writes: the single-read hammer of hammer_budget at equal weights,
   // and the attacker also keeps eight single-beat writes to other rows of the
   // hammered bank queued, presented whatever its status says.
+  // attack_writes_spread: the same, with the writes spread in turn over
+  // +AW_BANKS=N banks of rank 1 (default 1), so that they are not throttled by
+  // the hammered bank's budget. Every write goes to a new row of its bank.
+  // +AW_HAMMER=0 leaves out the attacker's reads and +AW_BUDGET=N sets its
+  // budget (default PERF_BUDGET_SPEC, 0 for none).
   // The windows and the measurement are those of hammer_budget.
   function void burst_attacker(addr_t target, int unsigned count);
     tb_axi_master m;
@@ -487,19 +492,32 @@ class order_tests;
     end
   endfunction
 
-  function void write_attacker(addr_t target, int unsigned count);
+  function void write_attacker(addr_t target, int unsigned count, int unsigned banks, bit hammer);
     tb_axi_master m;
     m = fabric.master[0];
-    perf_attacker("single", target, count, 0);
+    if (hammer) perf_attacker("single", target, count, 0);
     m.wr_limit = 0;
     for (int unsigned i = 0; i < count; i++) begin
-      m.add(1, target + addr_t'((1 + i % 1000) << ROW_SHIFT) + addr_t'((i % 64) << (6 + BG_W)),
-            1, 6, BURST_INCR, 4 + i % 4);
+      addr_t addr;
+      if (banks == 0) begin
+        addr = target + addr_t'((1 + i % 1000) << ROW_SHIFT) + addr_t'((i % 64) << (6 + BG_W));
+      end else begin
+        int unsigned bank;
+        bank = i % banks;
+        addr = make_addr(1, bank % NUM_BG, (bank / NUM_BG) % BANKS_PER_BG, 1 + (i / banks) % 1000,
+                         i % 64);
+      end
+      m.add(1, addr, 1, 6, BURST_INCR, 4 + i % 4);
     end
   endfunction
 
-  task t_attack(bit bursts);
+  task t_attack(bit bursts, bit spread = 0);
     string           name;
+    int              write_banks;
+    int              hammer;
+    int              budget;
+    longint unsigned turns_start;
+    longint unsigned close_start;
     longint signed   window;
     longint unsigned base       [NUM_DOMAINS];
     longint unsigned attacked   [NUM_DOMAINS];
@@ -508,9 +526,13 @@ class order_tests;
     real             keep;
     addr_t           target;
 
-    name = bursts ? "attack_bursts" : "attack_writes";
+    name = bursts ? "attack_bursts" : spread ? "attack_writes_spread" : "attack_writes";
+    write_banks = 0;
+    if (spread && !$value$plusargs("AW_BANKS=%d", write_banks)) write_banks = 1;
+    if (!spread || !$value$plusargs("AW_HAMMER=%d", hammer)) hammer = 1;
+    if (!spread || !$value$plusargs("AW_BUDGET=%d", budget)) budget = PERF_BUDGET_SPEC;
     cfg_refresh   = 1;
-    cfg_budget[0] = 8'(PERF_BUDGET_SPEC);
+    cfg_budget[0] = 8'(budget);
     if (bursts) begin
       for (int d = 1; d < 4; d++) begin
         cfg_budget[d] = 8'(PERF_BUDGET_SPEC);
@@ -541,17 +563,19 @@ class order_tests;
       burst_attacker(target, 100000);
     end else begin
       order_status_ignored(1);
-      write_attacker(target, 100000);
+      write_attacker(target, 100000, write_banks, hammer != 0);
     end
     clocks(int'(3 * perf_refi()));
+    turns_start = perf_write_turns;
+    close_start = perf_write_turns_close;
     perf_window(window);
     perf_check_backlog(0, 3, name);
     for (int d = 0; d < NUM_DOMAINS; d++) attacked[d] = perf_win_rd[d] + perf_win_wr[d];
     attacked_total = perf_win_sum(1, 3);
 
     keep = real'(attacked_total) / real'(base_total);
-    $display("%s: budget %0d, victim weight %0d against 1, window %0d cycles", name,
-             PERF_BUDGET_SPEC, cfg_weight[1], window);
+    $display("%s: budget %0d, victim weight %0d against 1, window %0d cycles, writes in %0d banks, hammer %0d",
+             name, budget, cfg_weight[1], window, write_banks, hammer);
     $display("%s: victims unattacked %0.3f, attacked %0.3f of the bus, kept %0.3f", name,
              real'(base_total) / real'(window), real'(attacked_total) / real'(window), keep);
     for (int d = 1; d < 4; d++) begin
@@ -562,8 +586,13 @@ class order_tests;
              name, real'(attacked[0]) / real'(window), perf_win_rd[0], perf_win_wr[0],
              perf_win_acts[0], perf_win_episodes);
     perf_print_breakdown({name, " attacked"});
+    $display("%s: %0d write turns in the window, %0d of them within %0d cycles of the last write of the previous turn, attacker ACTs closed unused %0d since reset",
+             name, perf_write_turns - turns_start, perf_write_turns_close - close_start,
+             PERF_TRIGGER_GAP, perf_acts_unused[0]);
     $display("%s: worst read wait of the victims %0d, %0d and %0d cycles", name, perf_worst(1, 0),
              perf_worst(2, 0), perf_worst(3, 0));
+    $display("%s: worst read and write wait of the attacker %0d and %0d cycles", name,
+             perf_worst(0, 0), perf_worst(0, 1));
     check(perf_win_rd[0] + perf_win_wr[0] != 0, "the attacker was not served in the window");
     check(keep >= PERF_KEEP_TARGET, $sformatf(
           "%s: victim bandwidth: expected at least %0.2f of unattacked, seen %0.3f", name,
@@ -575,12 +604,13 @@ class order_tests;
   task run(string name, output bit handled);
     handled = 1'b1;
     case (name)
-      "order_held_write":   t_held_write();
-      "budget_edge_sweep":  t_budget_edge_sweep();
-      "budget_edge_random": t_budget_edge_random();
-      "attack_bursts":      t_attack(1);
-      "attack_writes":      t_attack(0);
-      default:              handled = 1'b0;
+      "order_held_write":     t_held_write();
+      "budget_edge_sweep":    t_budget_edge_sweep();
+      "budget_edge_random":   t_budget_edge_random();
+      "attack_bursts":        t_attack(1);
+      "attack_writes":        t_attack(0);
+      "attack_writes_spread": t_attack(0, 1);
+      default:                handled = 1'b0;
     endcase
   endtask
 

@@ -95,6 +95,12 @@ longint signed   perf_alert_low_end;
 int              perf_last_dir;
 longint signed   perf_last_col;
 
+// Write turns, and those that start within the trigger gap of the last one
+localparam int   PERF_TRIGGER_GAP = 16 * PERF_MODE_HOLD;
+longint unsigned perf_write_turns;
+longint unsigned perf_write_turns_close;
+longint signed   perf_write_turn_end;
+
 // Read return per ID
 perf_ar_t        perf_ar_order     [NUM_IDS]                                          [$];
 longint signed   perf_id_last_r    [NUM_IDS];
@@ -151,6 +157,9 @@ function automatic void perf_clear();
   perf_alert_low_end = -1;
   perf_last_dir      = -1;
   perf_last_col      = -1;
+  perf_write_turns   = 0;
+  perf_write_turns_close = 0;
+  perf_write_turn_end = -1;
   for (int r = 0; r < NUM_RANKS; r++) perf_rank_busy_end[r] = -1;
 endfunction
 
@@ -442,6 +451,13 @@ function automatic void perf_classify_bus();
     if (perf_last_dir >= 0 && dir != perf_last_dir) begin
       perf_turns++;
       if (perf_last_col >= 0) perf_idle_turn += cycle - perf_last_col - 1;
+      if (dir == 0) perf_write_turn_end = perf_last_col;
+    end
+    if (dir == 1 && perf_last_dir != 1) begin
+      perf_write_turns++;
+      if (perf_write_turn_end >= 0 && cycle - perf_write_turn_end < PERF_TRIGGER_GAP) begin
+        perf_write_turns_close++;
+      end
     end
     perf_last_dir = dir;
     perf_last_col = cycle;
@@ -1260,6 +1276,64 @@ task automatic t_starve_rowhit(bit with_writes);
 endtask
 
 // =============================================================================
+// write_cap_rowhit: writes at the cap in banks held open by read hits
+// =============================================================================
+// The row-hit streams of starve_rowhit, and domain 3 streams single-beat
+// writes to new rows of the same banks, regulated by its status so that it
+// stays at its write cap. As in write_stream, a domain at its write cap is
+// expected to be served well before its entries turn starving, so half the
+// threshold is used.
+task automatic t_write_cap_rowhit();
+  addr_t addr;
+
+  cfg_refresh = 1;
+  for (int d = 0; d < 3; d++) cfg_rd_cap[d] = 7'd20;
+  power_on();
+  dut_setup();
+
+  perf_row_stream(0, 0, 0, 100, 0, 32, 4000, 0, 0);
+  perf_row_stream(1, 0, 0, 100, 32, 32, 4000, 16, 0);
+  perf_row_stream(2, 1, 0, 100, 0, 64, 4000, 32, 0);
+  for (int i = 0; i < 4000; i++) begin
+    addr = make_addr(i % 2, (i / 2) % NUM_BG, 0, 200 + i, i % 64);
+    fabric.master[3].add(1, addr, 1, 6, BURST_INCR, 48 + i % 4);
+  end
+
+  test_phase = "row-hit streams";
+  clocks(PERF_WARMUP);
+  perf_window(int'(6 * perf_refi()));
+  perf_check_backlog(0, 3, "write_cap_rowhit");
+  $display("write_cap_rowhit: domain 3 wrote %0d in %0d cycles with %0d ACTs, write queue peak %0d of cap %0d, read utilization %0.3f",
+           perf_win_wr[3], perf_win_cycles, perf_win_acts[3], perf_wq_peak[3], cfg_wr_cap[3],
+           perf_rate(perf_win_sum(0, 2)));
+  perf_print_breakdown("write_cap_rowhit");
+  for (int d = 0; d < 4; d++) begin
+    bit is_write;
+    longint signed worst;
+    is_write = (d == 3);
+    worst = perf_worst(d, is_write);
+    $display("write_cap_rowhit: domain %0d worst %s wait %0d cycles, bound %0d", d,
+             is_write ? "write" : "read", worst, perf_bound(d));
+    check(worst <= perf_bound(d), $sformatf(
+          "oldest %s of domain %0d: expected served within %0d cycles, seen %0d",
+          is_write ? "write" : "read",
+          d,
+          perf_bound(d),
+          worst
+          ));
+  end
+  check(perf_wq_peak[3] + cfg_sched[21:16] > cfg_wr_cap[3], $sformatf(
+        "domain 3 never held more than %0d queued writes, so it was never at its write cap",
+        int'(cfg_wr_cap[3]) - int'(cfg_sched[21:16])));
+  check(perf_worst(3, 1) < int'(cfg_starve[3]) / 2, $sformatf(
+        "writes of domain 3 at its write cap: expected served within half the starvation threshold of %0d cycles, seen a wait of %0d",
+        cfg_starve[3],
+        perf_worst(3, 1)
+        ));
+  perf_drain();
+endtask
+
+// =============================================================================
 // throttled_writes: a throttled domain fills its write cap beside readers
 // =============================================================================
 // Domain 0 has budget 1 and writes to new rows of one bank, so after its first
@@ -1337,6 +1411,7 @@ task automatic run_perf_test(string name, output bit handled);
     "starve_rowhit":      t_starve_rowhit(0);
     "starve_rowhit_wr":   t_starve_rowhit(1);
     "throttled_writes":   t_throttled_writes();
+    "write_cap_rowhit":   t_write_cap_rowhit();
     default: begin
       run_iso_test(name, handled);
       if (!handled) run_quota_test(name, handled);
