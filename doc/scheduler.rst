@@ -108,7 +108,9 @@ entries follow the row-hit-first rule like any entry.
 The hit cap limits the hits that an open row serves ahead of a waiting miss. A counter per bank
 counts the column grants to the bank in which a miss of the current direction was waiting in it,
 and every row grant to the bank clears it. A miss waits when it is pending, not throttled and not
-held by the pair order. Once the count reaches ``HIT_CAP`` = 8, the grant of the cycle included,
+held by the pair order. In read mode a write miss also counts while a solo trigger waits only for a
+hit (section 5), so read hits cannot keep a capped domain from its rows until its writes starve.
+Once the count reaches ``HIT_CAP`` = 8, the grant of the cycle included,
 the bank's PRE is let through for as long as a miss waits, unless the bank holds the row of a head
 that hits. Without the cap, a domain that keeps hits to one row queued would hold the row against
 the misses of every other domain in that bank until they starve. Each PRE of the cap follows at
@@ -294,14 +296,17 @@ served a write of its set within the last ``STALL_LIMIT`` cycles (below). Otherw
 no read is live while a write of its set or an urgent write still is. Rows of other banks open while
 the turn moves data, but a miss behind a write of the turn in its own bank waits out the write
 recovery, tRP and tRCD (about 29 cycles at the reset timing), in which the data bus would idle, so
-that miss goes to a later turn. Writes that miss in one bank are therefore served one per turn, each
-turn as long as its column command and the pipeline, with the turnarounds around it. The cap and the
-low watermark do not extend a solo turn, so the writes that a domain refills during the turn wait
-for the next one. A solo turn in which the write count reaches ``ctrl.wq_high`` continues as a
-watermark turn and starts no gap. A solo turn that ends while writes of its set are still pending,
-because they were stuck, missed behind the turn's own writes or the head took the direction, starts
-no gap either, so those writes can start the next turn as soon as the debt allows and one of them
-hits.
+that miss goes to a later turn. Writes that miss in one bank are therefore served one per turn and
+gap, each turn as long as its column command and the pipeline, with the turnarounds around it. The
+cap and the low watermark do not extend a solo turn, so the writes that a domain refills during the
+turn wait for the next one. A solo turn in which the write count reaches ``ctrl.wq_high`` continues
+as a watermark turn and starts no gap. A solo turn starts no gap either when it ends for the head,
+having served none of its set, or with a write of its set stuck for a reason other than its throttle
+(section 3.1), such as a refresh of its rank. Those writes can then start the next turn as soon as
+the debt allows and one of them hits, because a gap would add a whole ``TRIGGER_GAP`` to their wait.
+A throttle holds a write to the next interval anyway. Writes left because they miss behind the
+turn's own writes wait for the gap, or a domain whose writes miss behind each other in a few banks
+would take a turn every time its debt is paid.
 
 A domain at its write cap also pays for the time of its solo turns. Every charged cycle of a solo
 turn adds the sum of the weights of the domains with a live read or write to a debt, and every cycle
@@ -325,10 +330,9 @@ Charging such a stall would push the next turn out by W / w times tRFC1, about 4
 A domain that keeps itself at its write cap therefore takes at most one turn from the others every
 256 cycles, or every time its debt is paid if that is longer, after each turn that served its set.
 When the debt is paid inside the gap, each of its writes is served within the rest of one turn, the
-gap and the next turn, unless a block, the head or a miss behind the turn's own writes intervenes.
-Such a miss starts no gap, so it waits for the debt and for its row to open. Ending the turn as soon as the domain
-falls below its cap would serve only part of its writes and leave the rest for one or two further
-gaps. The starvation bound of section 7 is not changed, because the head still sets the direction
+gap and the next turn, unless a block or the head intervenes or it misses behind other writes of the
+set in its bank, each of which adds a gap. Ending the turn as soon as the domain falls below its cap
+would serve only part of its writes and leave the rest for one or two further gaps. The starvation bound of section 7 is not changed, because the head still sets the direction
 over a solo turn.
 
 6 Shares

@@ -93,6 +93,7 @@ module hz_sched
   logic       [   WQ_DEPTH-1:0] wq_starve;
   logic       [   WQ_DEPTH-1:0] wq_urgent;
   logic       [   WQ_DEPTH-1:0] wq_hit;
+  logic       [   WQ_DEPTH-1:0] wq_throttle;
   bank_idx_t                    wq_bank             [WQ_DEPTH];
   logic       [   WQ_DEPTH-1:0] wq_pending;
   domain_t                      wq_domain           [WQ_DEPTH];
@@ -158,6 +159,7 @@ module hz_sched
       wq_order_ok[i] = i_wq_entry[i].order_ok;
       wq_urgent[i]   = i_wq_entry[i].urgent;
       wq_hit[i]      = i_wq_entry[i].row_hit;
+      wq_throttle[i] = i_wq_entry[i].throttle;
       wq_bank[i]     = i_wq_entry[i].bank;
       wq_pending[i]  = i_wq_entry[i].pending;
       wq_domain[i]   = i_wq_entry[i].domain;
@@ -180,6 +182,7 @@ module hz_sched
     .i_wq_live      (wq_live),
     .i_wq_hit       (wq_hit),
     .i_wq_urgent    (wq_urgent),
+    .i_wq_throttle  (wq_throttle),
     .i_wq_bank      (wq_bank),
     .i_col_write    (col_grant.valid && col_grant.is_write),
     .i_col_bank     (col_bank),
@@ -288,6 +291,7 @@ module hz_sched
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_write_mode    (write_mode),
+    .i_write_prep    (write_prep),
     .i_bank_ready    (i_bank_ready),
     .i_bank_open     (i_bank_open),
     .i_act_stop      (i_act_stop),

@@ -8,6 +8,7 @@ module hz_sched_bank
   input logic i_clk,
   input logic i_rst_n,
   input logic i_write_mode,
+  input logic i_write_prep,
 
   // Bank state
   input bank_ready_t                 i_bank_ready,
@@ -185,8 +186,11 @@ module hz_sched_bank
   // A row that has taken HIT_CAP column commands while a miss of the current
   // direction waited in its bank is closed for that miss like a head's bank.
   // The column grant of this cycle counts already, so that no hit past the
-  // cap is offered to stage 2.
-  assign miss_cur = i_write_mode ? i_wr_miss : i_rd_miss;
+  // cap is offered to stage 2. While a write turn waits for its rows to open,
+  // write misses count in read mode, or read hits could keep a capped domain's
+  // bank from it until its writes starve.
+  assign miss_cur = i_write_mode ? i_wr_miss :
+                    (i_rd_miss | (i_wr_miss & {NUM_BANKS{i_write_prep}}));
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin

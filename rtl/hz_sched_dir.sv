@@ -21,6 +21,7 @@ module hz_sched_dir
   input logic      [WQ_DEPTH-1:0] i_wq_live,
   input logic      [WQ_DEPTH-1:0] i_wq_hit,
   input logic      [WQ_DEPTH-1:0] i_wq_urgent,
+  input logic      [WQ_DEPTH-1:0] i_wq_throttle,
   input bank_idx_t                i_wq_bank  [WQ_DEPTH],
 
   // Write column command granted
@@ -107,6 +108,9 @@ module hz_sched_dir
   logic                   turn_first;
   logic                   solo_done;
   logic                   turn_left;
+  logic                   turn_moved_r;
+  logic                   turn_stuck_r;
+  logic                   turn_moved_nxt;
   logic                   turn_served;
   logic [    STALL_W-1:0] stall_r;
   logic [    STALL_W-1:0] stall_nxt;
@@ -291,15 +295,29 @@ module hz_sched_dir
     if ((dir_r == DIR_WRITE) && (dir_nxt == DIR_WRITE) && (wr_count_r >= i_ctrl.wq_high)) begin
       solo_nxt = 1'b0;
     end
-    if (i_ctrl.enable && (dir_r == DIR_WRITE) && (dir_nxt == DIR_READ) && solo_r && !turn_left) begin
+    if (i_ctrl.enable && (dir_r == DIR_WRITE) && (dir_nxt == DIR_READ) && solo_r &&
+        !(turn_left && (!(turn_moved_r || turn_served) || turn_stuck_r || head_read_r))) begin
       gap_nxt = GAP_W'(TRIGGER_GAP - 1);
     end
   end
 
-  // A solo turn that ends with writes of its set still queued lost them to a
-  // block or to the head. Those writes start the next turn once the debt is
-  // paid, because a gap would add a whole TRIGGER_GAP to their wait.
+  // A solo turn that ends for the head, or with writes of its set held by a
+  // block or with none of them served, starts no gap. Those writes start the
+  // next turn once the debt is paid, because a gap would add a whole
+  // TRIGGER_GAP to their wait. A throttle holds them to the next interval
+  // anyway. Writes left because they miss behind the turn's own writes wait
+  // for the gap, or a domain whose writes miss behind each other in a few
+  // banks would take a turn every time its debt is paid.
   assign turn_left = |turn_set_r;
+
+  always_comb begin
+    turn_moved_nxt = turn_moved_r;
+    if (dir_r == DIR_READ) begin
+      turn_moved_nxt = 1'b0;
+    end else if (solo_r && turn_served) begin
+      turn_moved_nxt = 1'b1;
+    end
+  end
 
   // Writes queued by the domains at their cap when a solo turn starts
   always_comb begin
@@ -382,6 +400,8 @@ module hz_sched_dir
       turn_ready_r  <= 1'b0;
       turn_fresh_r  <= 1'b0;
       turn_bank_r   <= '0;
+      turn_moved_r  <= 1'b0;
+      turn_stuck_r  <= 1'b0;
       turn_dom_r    <= '0;
       stall_r       <= '0;
       live_weight_r <= '0;
@@ -399,6 +419,8 @@ module hz_sched_dir
       turn_ready_r  <= |(turn_set_r & wq_ready);
       turn_fresh_r  <= |(turn_set_r & wq_fresh);
       turn_bank_r   <= turn_bank_nxt;
+      turn_moved_r  <= turn_moved_nxt;
+      turn_stuck_r  <= |(turn_set_r & i_wq_pending & ~i_wq_live & ~i_wq_throttle);
       turn_dom_r    <= turn_dom_nxt;
       stall_r       <= stall_nxt;
       live_weight_r <= live_weight;
