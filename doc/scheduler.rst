@@ -688,9 +688,9 @@ and 2.
    * - dir_turn_bank
      - a solo turn whose set holds a hit and a miss in one bank and misses in two banks that wait
        for tRC. The misses of the other banks are served in the turn, and the miss behind the hit is
-       left for a later turn, which starts with that write a hit and without a trigger gap. The
-       case runs with weights of 0, which make no debt, and with weights 4 and 1 for the reader and
-       the writer, where the later turn waits at least 5 times the length of the first
+       left for a later turn, which starts with that write a hit after the trigger gap. The case
+       runs with weights of 0, which make no debt, and with weights 4 and 1 for the reader and the
+       writer
      - pass
    * - dir_turn_stall
      - a solo turn whose other write is in a bank held not ready, beside a read backlog, ends at

@@ -659,9 +659,9 @@ endtask
 // A solo turn whose set holds A1, a hit in bank X, A2, a miss behind it in X,
 // and misses B and C in banks Y and Z that wait for tRC. B and C are served in
 // the turn. A2 waits out the write recovery of A1, tRP and tRCD, so it is left
-// for a later turn that starts with A2 a hit and without a trigger gap.
-// Weights of 0 make no debt, so the later turn follows the hit of A2. Weights
-// of 4 and 1 make a debt of 5 per cycle of the first turn.
+// for a later turn that starts with A2 a hit, after the trigger gap that the
+// first turn starts because it served writes of its set. Weights of 0 make no
+// debt, and weights of 4 and 1 make a debt of 5 per cycle of the first turn.
 task automatic turn_bank_round(int row, output longint turn, output longint wait_cycles);
   int     x;
   int     y;
@@ -720,8 +720,8 @@ task automatic turn_bank_round(int row, output longint turn, output longint wait
   second_start = cycle;
   check(write_mode, "no turn for A2");
   check(ent[entry_a2].pending && ent[entry_a2].hit, "turn for A2 started while A2 missed");
-  check(second_start - first_end < TRIGGER_GAP, $sformatf(
-        "turn for A2 %0d cycles after the first, a trigger gap", second_start - first_end));
+  check(second_start - first_end >= TRIGGER_GAP, $sformatf(
+        "turn for A2 %0d cycles after the first, inside the trigger gap", second_start - first_end));
   wait_mode(1'b0, 200, waited);
   second_end = cycle;
   run_cycles(2);
