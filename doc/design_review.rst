@@ -458,5 +458,33 @@ the same columns as section 1.
        once its set holds no hit and no live write in a bank that the turn has not yet written,
        also inside its hold time (Scheduler, section 5).
      - Top-level ``attack_writes`` seeds 1 to 6 and, with every domain at budget 16 and T_RFM
-       980, seeds 11 to 16, ``write_stream`` seeds 1 to 6, unit ``hz_sched`` direction tests
-       (Scheduler, section 8).
+       980, seeds 11 to 16, ``write_stream`` seeds 1 to 6, unit ``hz_sched`` ``dir_cap_ready``,
+       ``dir_turn_bank`` and ``dir_turn_stall``.
+   * - L18
+     - high
+     - The same attacker spreads its writes to new rows of two to eight banks of the other rank.
+       With the fix of L17 each write-cap turn left writes of its set missing behind its own, so
+       it started no trigger gap and the next turn came as soon as the debt was paid: the other
+       domains kept 0.74 to 0.83, and 0.82 before L17 at eight banks.
+     - A solo turn starts the gap unless it ends for the head, served none of its set, or leaves
+       a write of its set stuck other than by its throttle (Scheduler, section 5).
+     - Top-level ``attack_writes_spread`` seeds 1 and 2 (one and two banks, pass), seeds 4 and 8
+       (four and eight banks, fail at 0.845 and 0.819, listed in ``dv/known_issues.txt``), unit
+       ``hz_sched`` ``dir_turn_bank``.
+   * - L19
+     - medium
+     - A domain at its write cap writes new rows of banks in which other domains keep read hits.
+       In read mode its PRE waits for the hits, because only misses of the current direction
+       count for the hit cap, so with the fix of L17 no write became a hit and the writes waited
+       for their starvation threshold, 1077 cycles against the 512 of the test.
+     - While a solo trigger waits only for a hit, write misses count for the hit cap in read mode
+       (Scheduler, section 3.1).
+     - Top-level ``write_cap_rowhit`` seeds 1 and 2.
+   * - L20
+     - low
+     - ``attack_writes`` has no ALERT episode in its window, because the attacker's writes use up
+       the hammered bank's budget and the pair order holds its reads behind its older writes, so
+       it shows the direction rules against that attacker but not the target under ALERT.
+     - None in the design. ``attack_writes_spread`` writes to other banks and has three or four
+       episodes in each window, and ``hammer_budget`` covers the hammer alone.
+     - Top-level ``attack_writes_spread``, ``hammer_budget``.

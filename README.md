@@ -166,7 +166,7 @@ following table gives each stage as `.ci/run` printed it.
 ## Known issues
 
 `dv/known_issues.txt` lists the failures that do not fail CI, each by its run and its message,
-and the first two items below are those. The other items are weaknesses or faults that no check
+and the first three items below are those. The other items are weaknesses or faults that no check
 of the suite fails on.
 
 - `sched:wait3_cover` of `make formal` does not reach a wait one cycle short of the S4 bound (56
@@ -184,13 +184,21 @@ of the suite fails on.
   checks every head with that charge to depth 30. The per-entry DRAM terms of the full-size bound
   rest on that argument and on `a_starve_bound` in simulation, not on a proof.
 - The other domains keep less than the target of 0.85 of their unattacked bandwidth in the
-  following hammer runs (Measured results). These runs print their figure and pass.
+  following hammer runs (Measured results). `attack_writes_spread` seeds 4 and 8 fail `make test`
+  and are listed in `dv/known_issues.txt`. The other runs print their figure and pass.
 
   | Attacker | Kept | Run |
   |---|---|---|
-  | Bursts, weight 1 against 8, budget 16 | 0.834 and 0.846 | `hammer_budget` seeds 602 and 702, run by hand |
-  | Bursts, equal weights, budget 16 | 0.802 | `hammer_budget` seed 3 |
-  | Bursts, no budget | 0.823 | `hammer_nobudget` seed 2 |
+  | Single reads at equal weights, budget 16, with eight writes to new rows of four or eight banks of the other rank queued | 0.845 and 0.819 | `attack_writes_spread` seeds 4, 8 |
+  | Bursts, weight 1 against 8, budget 16 | 0.847 | `hammer_budget` seed 602, run by hand |
+  | Bursts, equal weights, budget 16 | 0.827 | `hammer_budget` seed 3 |
+  | Bursts, no budget | 0.827 | `hammer_nobudget` seed 2 |
+
+  Against the spread writes the other domains lose the attacker's own write data (0.013 and 0.028
+  of the bus), one write-cap turn per trigger gap with its two turnarounds (1,589 and 1,282 idle
+  cycles in direction switches in the window of 21,840), and four ALERT episodes. At equal weights
+  the attacker is entitled to a quarter of the bus, and no rule of the scheduler holds a domain's
+  write turns below its share (Scheduler, sections 5 and 6).
 
   The unattacked bandwidth of `attack_bursts` is lower than that of the other hammer runs (0.791
   of the bus against 0.83), because the cap of 8 row hits ahead of a waiting miss (Scheduler,
@@ -204,9 +212,11 @@ of the suite fails on.
   that sends long bursts in phase, or splits them to the write cap, avoids this (Hazelton-DMC
   interface specification, section 3.4). A stream whose rows close between its beats can also
   reach its quota and stall in mid-burst until its next period in phase.
-- About half of the writer's ACTs in `write_stream` close unused. A row that a write opens in read
-  mode is not kept open by its hit, because only hits of the current direction protect a row, so a
-  read miss can close it before the write's turn (Scheduler, sections 3.1 and 5).
+- About half of the writer's ACTs in `write_stream` close unused, and 624 and 653 of the attacker's
+  ACTs in `attack_writes_spread` seeds 4 and 8. A row that a write opens in read mode is not kept
+  open by its hit, because only hits of the current direction protect a row, so a read miss can
+  close it before the write's turn (Scheduler, sections 3.1 and 5). Each such ACT counts against
+  the writer's budget and the row's PRAC count.
 - A candidate dependant that is passed over is never recalled. When the first later request of
   another domain has a free pair, a second one is dropped, and if the first one's pair is held
   later the request waits for another candidate or a released pair (Hazelton-DMC interface
