@@ -197,8 +197,8 @@ of the suite fails on.
   Against the spread writes the other domains lose the attacker's own write data (0.013 and 0.028
   of the bus), one write-cap turn per trigger gap with its two turnarounds (1,589 and 1,282 idle
   cycles in direction switches in the window of 21,840), and four ALERT episodes. At equal weights
-  the attacker is entitled to a quarter of the bus, and no rule of the scheduler holds a domain's
-  write turns below its share (Scheduler, sections 5 and 6).
+  the attacker's share is a quarter of the bus, and its writes and turns stay well inside it
+  (Scheduler, sections 5 and 6).
 
   The unattacked bandwidth of `attack_bursts` is lower than that of the other hammer runs (0.791
   of the bus against 0.83), because the cap of 8 row hits ahead of a waiting miss (Scheduler,
