@@ -44,8 +44,9 @@ it. Tests that fail are named with their result and are listed in dv/known_issue
        reads are pending, and WREADY low stops every domain.
      - Whole-burst reservation at AW. Write mode also starts when a domain with queued writes is at
        its write cap, or when no read has been eligible for the read idle time. A turn started by a
-       write cap lasts until the writes of the capped domains recorded at its start are served, and
-       the next such turn waits until a debt scaled by the domains' weights is repaid.
+       write cap serves the writes of the capped domains recorded at its start while they hit or
+       open rows in banks it has not written (L17), and the next such turn waits until a debt
+       scaled by the domains' weights is repaid.
      - Top-level ``write_stream`` seeds 1 to 6 (the writer must be served within half its
        starvation threshold, with its write bandwidth and W stall cycles reported in the README),
        unit ``hz_sched`` direction tests, ``dir_cap_turn`` and ``dir_cap_share``. The starvation
@@ -407,10 +408,8 @@ the same columns as section 1.
        ran on while it was held, so writes released at a boundary turned starving at once.
      - An open row that has served 8 column commands while a miss of the current direction waits
        in its bank may be closed for that miss (Scheduler, section 3.1). A held entry's wait
-       restarts when it is released (Scheduler, section 7.2). Long write-cap turns of writes that
-       all miss in one bank are not changed.
-     - Top-level ``attack_bursts`` seeds 1 and 2 (pass), ``attack_writes`` seeds 1 and 2 (fail,
-       listed as known issues), unit ``hz_req_queue`` ``starve_restart``.
+       restarts when it is released (Scheduler, section 7.2). Write-cap turns are L17.
+     - Top-level ``attack_bursts`` seeds 1 and 2, unit ``hz_req_queue`` ``starve_restart``.
    * - L13
      - medium
      - A long write burst to rank 1 was taken 21 cycles before rank 1's first period start,
@@ -447,3 +446,45 @@ the same columns as section 1.
        corners with placement parasitics, so paths through several units and hold between units
        are checked on one clock tree.
      - Placement step of ``make pnr`` (``syn/place_timing.tcl``, Synthesis and timing, section 4).
+   * - L17
+     - high
+     - A domain hammers one row with single reads and keeps eight writes to other rows of its bank
+       queued, so it stays at its write cap. Each cap turn served its writes one per PRE, ACT and
+       write recovery, about 29 cycles each, and held write mode until none was live, so the
+       other three domains kept 0.79 to 0.83 of their unattacked bandwidth, with the attacker's
+       writes taking 0.5 percent of the bus.
+     - The cap and urgent triggers need a write of their kind that hits. While such a trigger
+       waits only for a hit, the write queue wins row-pick ties in read mode. A solo turn ends
+       once its set holds no hit and no live write in a bank that the turn has not yet written,
+       also inside its hold time (Scheduler, section 5).
+     - Top-level ``attack_writes`` seeds 1 to 6 and, with every domain at budget 16 and T_RFM
+       980, seeds 11 to 16, ``write_stream`` seeds 1 to 6, unit ``hz_sched`` ``dir_cap_ready``,
+       ``dir_turn_bank`` and ``dir_turn_stall``.
+   * - L18
+     - high
+     - The same attacker spreads its writes to new rows of two to eight banks of the other rank.
+       With the fix of L17 each write-cap turn left writes of its set missing behind its own, so
+       it started no trigger gap and the next turn came as soon as the debt was paid: the other
+       domains kept 0.74 to 0.83, and 0.82 before L17 at eight banks.
+     - A solo turn starts the gap unless it ends for the head, served none of its set, or leaves
+       a write of its set stuck other than by its throttle (Scheduler, section 5).
+     - Top-level ``attack_writes_spread`` seeds 1 and 2 (one and two banks, pass), seeds 4 and 8
+       (four and eight banks, fail at 0.845 and 0.819, listed in ``dv/known_issues.txt``), unit
+       ``hz_sched`` ``dir_turn_bank``.
+   * - L19
+     - medium
+     - A domain at its write cap writes new rows of banks in which other domains keep read hits.
+       In read mode its PRE waits for the hits, because only misses of the current direction
+       count for the hit cap, so with the fix of L17 no write became a hit and the writes waited
+       for their starvation threshold, 1077 cycles against the 512 of the test.
+     - While a solo trigger waits only for a hit, write misses count for the hit cap in read mode
+       (Scheduler, section 3.1).
+     - Top-level ``write_cap_rowhit`` seeds 1 and 2.
+   * - L20
+     - low
+     - ``attack_writes`` has no ALERT episode in its window, because the attacker's writes use up
+       the hammered bank's budget and the pair order holds its reads behind its older writes, so
+       it shows the direction rules against that attacker but not the target under ALERT.
+     - None in the design. ``attack_writes_spread`` writes to other banks and has three or four
+       episodes in each window, and ``hammer_budget`` covers the hammer alone.
+     - Top-level ``attack_writes_spread``, ``hammer_budget``.

@@ -108,7 +108,9 @@ entries follow the row-hit-first rule like any entry.
 The hit cap limits the hits that an open row serves ahead of a waiting miss. A counter per bank
 counts the column grants to the bank in which a miss of the current direction was waiting in it,
 and every row grant to the bank clears it. A miss waits when it is pending, not throttled and not
-held by the pair order. Once the count reaches ``HIT_CAP`` = 8, the grant of the cycle included,
+held by the pair order. In read mode a write miss also counts while a solo trigger waits only for a
+hit (section 5), so read hits cannot keep a capped domain from its rows until its writes starve.
+Once the count reaches ``HIT_CAP`` = 8, the grant of the cycle included,
 the bank's PRE is let through for as long as a miss waits, unless the bank holds the row of a head
 that hits. Without the cap, a domain that keeps hits to one row queued would hold the row against
 the misses of every other domain in that bank until they starve. Each PRE of the cap follows at
@@ -176,7 +178,8 @@ below, highest first.
      - any, but only while no domain with activation credit has live row work
 
 Each queue picks its best row candidate. The higher class wins, and in a tie the queue of the
-current direction wins. Only the head's queue can offer class 0.
+current direction wins, or the write queue while a solo trigger waits only for a hit (section 5).
+Only the head's queue can offer class 0.
 
 When the head is a column candidate but the previous column grant masks it (another rank, the same
 bank group or the other direction), stage 2 grants no column command in that cycle. Otherwise a
@@ -262,30 +265,48 @@ below.
      - Condition
    * - read to write
      - the head is a write, or, with no head that is a read, any of: write count at least
-       ``ctrl.wq_high``, a live urgent write, a domain at its write cap with a live write, or
-       ``ctrl.rd_idle`` cycles with no live read while a write is live
+       ``ctrl.wq_high``, a live urgent write that hits, a domain at its write cap with a live write
+       that hits, or ``ctrl.rd_idle`` cycles with no live read while a write is live
    * - write to read
      - the head is a read, or, with no head that is a write, either: write count at most
-       ``ctrl.wq_low`` with no live urgent write and no domain at its write cap with a live write
-       (in a solo turn, no live write of the turn's set and no live urgent write), or no live write
-       while a read is live
+       ``ctrl.wq_low`` with no live urgent write and no domain at its write cap with a live write,
+       or with a read live and none of these writes a hit (in a solo turn, the end of the turn
+       given below), or no live write while a read is live
 
 The head alone sets the direction while it exists, so starving entries of the other direction wait
 for their turn as the head.
 
 Write mode ends inside its hold time once no write is live while a read is, because the rest of the
-hold would leave the data bus idle.
+hold would leave the data bus idle. A solo turn also ends inside its hold time.
 
 A write turn that was started only by a domain at its write cap or by an urgent write is a solo
 turn. It costs the other domains two turnarounds, so after it neither of these two triggers can
 start another for ``TRIGGER_GAP`` = 16 x ``MODE_HOLD`` = 256 cycles. The watermarks, the read idle
-time and the head are not affected. When a solo turn starts, the pending writes of every domain at
-its write cap are recorded as the turn's set, and the turn lasts until none of them is live and no
-urgent write is live. The cap and the low watermark do not extend it, so the writes that a domain
-refills during the turn wait for the next one. A solo turn in which the write count reaches
-``ctrl.wq_high`` continues as a watermark turn and starts no gap. A solo turn that ends while writes
-of its set are still pending, because they were stuck or the head took the direction, starts no gap
-either, so those writes can start the next turn as soon as the debt allows.
+time and the head are not affected. Both triggers need a live write of their own kind that hits, so
+a solo turn starts with data to move. While the gap and the debt allow a trigger and it waits only
+for a hit, the write queue also wins ties of the row pick in read mode (section 3.2), so the rows of
+these writes open while reads move data. The tie does not raise a row class, so the writes of a
+domain of weight 0, which never has activation credit (section 6), open their rows only in cycles
+in which no domain with credit has live row work.
+
+When a solo turn starts, the pending writes of every domain at its write cap are recorded as the
+turn's set. The turn lasts while a write of its set or an urgent write is a live hit, or while a
+write of its set is live in a bank to which the turn has granted no write yet and the turn has
+served a write of its set within the last ``STALL_LIMIT`` cycles (below). Otherwise it ends, unless
+no read is live while a write of its set or an urgent write still is. Rows of other banks open while
+the turn moves data, but a miss behind a write of the turn in its own bank waits out the write
+recovery, tRP and tRCD (about 29 cycles at the reset timing), in which the data bus would idle, so
+that miss goes to a later turn. Writes that miss in one bank are therefore served one per turn and
+gap, each turn as long as its column command and the pipeline, with the turnarounds around it. The
+cap and the low watermark do not extend a solo turn, so the writes that a domain refills during the
+turn wait for the next one. A solo turn in which the write count reaches ``ctrl.wq_high`` continues
+as a watermark turn and starts no gap. A solo turn starts no gap either when it ends for the head,
+having served none of its set, or with a write of its set stuck for a reason other than its throttle
+(section 3.1), such as a refresh of its rank. Those writes can then start the next turn as soon as
+the debt allows and one of them hits, because a gap would add a whole ``TRIGGER_GAP`` to their wait.
+A throttle holds a write to the next interval anyway. Writes left because they miss behind the
+turn's own writes wait for the gap, or a domain whose writes miss behind each other in a few banks
+would take a turn every time its debt is paid.
 
 A domain at its write cap also pays for the time of its solo turns. Every charged cycle of a solo
 turn adds the sum of the weights of the domains with a live read or write to a debt, and every cycle
@@ -301,16 +322,17 @@ A cycle is charged unless the turn has served none of the writes of its set for 
 ``MODE_HOLD``, 32 cycles), counted from the start of the turn or from its last served write. A write
 is held that long by a refresh or an RFM of its rank, whose time the domain did not cause (tRFC1,
 tRFCsb and tRFM are 104, 46 and 123 cycles at the reset timing), while the bank rules in the way of
-one write add up to less (tRAS, tRP and tRCD are 12, 6 and 6 cycles). Such a stall still holds the
-direction, because the writes stay live. Charging it would push the next turn out by W / w times
-tRFC1, about 400 cycles for W / w = 4. The charge resumes with the next write that the turn serves.
+one write add up to less (tRAS, tRP and tRCD are 12, 6 and 6 cycles). A refresh or RFM blocks the
+columns of its rank, so the writes of the set are stuck and the turn ends while a read is live.
+Charging such a stall would push the next turn out by W / w times tRFC1, about 400 cycles for W / w =
+4. The charge resumes with the next write that the turn serves.
 
 A domain that keeps itself at its write cap therefore takes at most one turn from the others every
 256 cycles, or every time its debt is paid if that is longer, after each turn that served its set.
 When the debt is paid inside the gap, each of its writes is served within the rest of one turn, the
-gap and the next turn, unless a block or the head intervenes. Ending the turn as soon as the domain
-falls below its cap would serve only part of its writes and leave the rest for one or two further
-gaps. The starvation bound of section 7 is not changed, because the head still sets the direction
+gap and the next turn, unless a block or the head intervenes or it misses behind other writes of the
+set in its bank, each of which adds a gap. Ending the turn as soon as the domain falls below its cap
+would serve only part of its writes and leave the rest for one or two further gaps. The starvation bound of section 7 is not changed, because the head still sets the direction
 over a solo turn.
 
 6 Shares
@@ -655,6 +677,25 @@ and 2.
    * - dir_throttled
      - throttled writes above the high watermark, no direction change
      - pass
+   * - dir_cap_ready
+     - three writes of a domain at its write cap miss in one bank that is held not ready beside a
+       read backlog, and no write mode follows in 300 cycles. After the release they are served in
+       three turns, each of which starts with one of them a hit and serves that write alone. A
+       capped write then wins the row pick tie against reads of the same class in read mode, loses
+       it while the trigger gap runs, and its turn starts at least ``TRIGGER_GAP`` cycles after the
+       last
+     - pass
+   * - dir_turn_bank
+     - a solo turn whose set holds a hit and a miss in one bank and misses in two banks that wait
+       for tRC. The misses of the other banks are served in the turn, and the miss behind the hit is
+       left for a later turn, which starts with that write a hit after the trigger gap. The case
+       runs with weights of 0, which make no debt, and with weights 4 and 1 for the reader and the
+       writer
+     - pass
+   * - dir_turn_stall
+     - a solo turn whose other write is in a bank held not ready, beside a read backlog, ends at
+       least ``STALL_LIMIT`` and at most ``STALL_LIMIT`` + 4 cycles after its last served write
+     - pass
    * - share_3to1
      - weights 3 and 1 with a third domain holding a write that never becomes eligible, ratio 3.07
        and 3.08
@@ -708,3 +749,8 @@ The pair order (section 3.1) compares the domain and bank of every read with tho
 only the stage 1 registers and the live summaries, so stage 2 is unchanged. The hit cap adds 64
 counters of 4 bits, read from registers, and a per-bank miss summary of each queue beside the hit
 summaries. Both are in the figures above.
+
+The direction control of section 5 keeps a record of the banks written in the current turn, one bit
+per bank, and looks up the bank of every write entry in it. That lookup, the hit summaries of the
+turn's set and of the capped domains' writes are registered before they steer the direction, so
+their one-cycle lag is covered by the first cycle of a turn, in which the turn cannot end.

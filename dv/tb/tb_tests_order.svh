@@ -158,6 +158,31 @@ task automatic order_status_ignored(bit ignored);
   else release wr_domain_full;
 endtask
 
+// Attacker writes taken on W and not yet written, sampled every cycle
+bit              attack_sampling;
+longint unsigned attack_queued_sum;
+longint unsigned attack_queued_min;
+longint unsigned attack_queued_cycles;
+
+always @(posedge clk) begin
+  if (rst_n && attack_sampling) begin
+    longint unsigned queued;
+    queued = perf_w_beats[0] - perf_wr_cols[0];
+    attack_queued_sum += queued;
+    if (attack_queued_cycles == 0 || queued < attack_queued_min) attack_queued_min = queued;
+    attack_queued_cycles++;
+  end
+end
+
+task automatic attack_window(longint signed length);
+  attack_queued_sum    = 0;
+  attack_queued_min    = 0;
+  attack_queued_cycles = 0;
+  attack_sampling      = 1;
+  perf_window(length);
+  attack_sampling      = 0;
+endtask
+
 // =============================================================================
 // Tests
 // =============================================================================
@@ -463,7 +488,15 @@ class order_tests;
   // attack_writes: the single-read hammer of hammer_budget at equal weights,
   // and the attacker also keeps eight single-beat writes to other rows of the
   // hammered bank queued, presented whatever its status says.
+  // attack_writes_spread: the same, with the writes spread in turn over
+  // +AW_BANKS=N banks of rank 1 (default 1), so that they are not throttled by
+  // the hammered bank's budget. Every write goes to a new row of its bank.
+  // +AW_HAMMER=0 leaves out the attacker's reads and +AW_BUDGET=N sets its
+  // budget (default PERF_BUDGET_SPEC, 0 for none).
   // The windows and the measurement are those of hammer_budget.
+  // +ATTACK_ALL_BUDGETS runs attack_writes with budget 16 for domains 0 to 3,
+  // weights of 1, T_RFM 980, victims of 16 reads outstanding each, and
+  // windows of ATTACK_WINDOW cycles after ATTACK_START cycles of traffic.
   function void burst_attacker(addr_t target, int unsigned count);
     tb_axi_master m;
     tb_rng        rng;
@@ -487,20 +520,38 @@ class order_tests;
     end
   endfunction
 
-  function void write_attacker(addr_t target, int unsigned count);
+  function void write_attacker(addr_t target, int unsigned count, int unsigned banks, bit hammer);
     tb_axi_master m;
     m = fabric.master[0];
-    perf_attacker("single", target, count, 0);
+    if (hammer) perf_attacker("single", target, count, 0);
     m.wr_limit = 0;
     for (int unsigned i = 0; i < count; i++) begin
-      m.add(1, target + addr_t'((1 + i % 1000) << ROW_SHIFT) + addr_t'((i % 64) << (6 + BG_W)),
-            1, 6, BURST_INCR, 4 + i % 4);
+      addr_t addr;
+      if (banks == 0) begin
+        addr = target + addr_t'((1 + i % 1000) << ROW_SHIFT) + addr_t'((i % 64) << (6 + BG_W));
+      end else begin
+        int unsigned bank;
+        bank = i % banks;
+        addr = make_addr(1, bank % NUM_BG, (bank / NUM_BG) % BANKS_PER_BG, 1 + (i / banks) % 1000,
+                         i % 64);
+      end
+      m.add(1, addr, 1, 6, BURST_INCR, 4 + i % 4);
     end
   endfunction
 
-  task t_attack(bit bursts);
+  task t_attack(bit bursts, bit spread = 0);
+    localparam int   ATTACK_WINDOW = 30000;
+    localparam int   ATTACK_START  = 3000;
     string           name;
+    bit              all_budgets;
+    int              write_banks;
+    int              hammer;
+    int              budget;
+    longint unsigned turns_start;
+    longint unsigned close_start;
     longint signed   window;
+    longint signed   settle;
+    longint signed   start;
     longint unsigned base       [NUM_DOMAINS];
     longint unsigned attacked   [NUM_DOMAINS];
     longint unsigned base_total;
@@ -508,26 +559,32 @@ class order_tests;
     real             keep;
     addr_t           target;
 
-    name = bursts ? "attack_bursts" : "attack_writes";
+    name = bursts ? "attack_bursts" : spread ? "attack_writes_spread" : "attack_writes";
+    all_budgets = !bursts && $test$plusargs("ATTACK_ALL_BUDGETS");
+    write_banks = 0;
+    if (spread && !$value$plusargs("AW_BANKS=%d", write_banks)) write_banks = 1;
+    if (!spread || !$value$plusargs("AW_HAMMER=%d", hammer)) hammer = 1;
+    if (!spread || !$value$plusargs("AW_BUDGET=%d", budget)) budget = PERF_BUDGET_SPEC;
     cfg_refresh   = 1;
-    cfg_budget[0] = 8'(PERF_BUDGET_SPEC);
-    if (bursts) begin
-      for (int d = 1; d < 4; d++) begin
-        cfg_budget[d] = 8'(PERF_BUDGET_SPEC);
-        cfg_weight[d] = 8'd8;
-      end
+    cfg_budget[0] = 8'(budget);
+    if (bursts || all_budgets) begin
+      for (int d = 1; d < 4; d++) cfg_budget[d] = 8'(PERF_BUDGET_SPEC);
       cfg_timing.t_rfm = 11'd980;
     end
-    window = PERF_WINDOW_REFI * perf_refi();
+    for (int d = 1; d < 4; d++) cfg_weight[d] = bursts ? 8'd8 : 8'd1;
+    cfg_weight[0] = 8'd1;
+    window = all_budgets ? ATTACK_WINDOW : PERF_WINDOW_REFI * perf_refi();
+    settle = all_budgets ? ATTACK_START : PERF_WARMUP;
     watchdog_limit = 400000;
     target = make_addr(0, 0, 0, 777, 0);
     power_on();
     dut_setup();
 
+    // Unattacked window
     test_phase = "unattacked window";
-    perf_victims(int'(window + PERF_WARMUP) / 2);
-    if (bursts) for (int d = 1; d < 4; d++) fabric.master[d].rd_limit = 16;
-    clocks(PERF_WARMUP);
+    perf_victims(int'(window + settle) / 2);
+    if (bursts || all_budgets) for (int d = 1; d < 4; d++) fabric.master[d].rd_limit = 16;
+    clocks(int'(settle));
     perf_window(window);
     perf_check_backlog(1, 3, name);
     for (int d = 0; d < NUM_DOMAINS; d++) base[d] = perf_win_rd[d] + perf_win_wr[d];
@@ -535,23 +592,30 @@ class order_tests;
     perf_print_breakdown({name, " unattacked"});
     perf_drain();
 
+    // Attacked window
     test_phase = "attacked window";
+    start = all_budgets ? ATTACK_START : 3 * perf_refi();
     perf_victims(int'(window + 4 * perf_refi()) / 2);
     if (bursts) begin
       burst_attacker(target, 100000);
     end else begin
       order_status_ignored(1);
-      write_attacker(target, 100000);
+      write_attacker(target, 100000, write_banks, hammer != 0);
     end
-    clocks(int'(3 * perf_refi()));
-    perf_window(window);
+    clocks(int'(start));
+    turns_start = perf_write_turns;
+    close_start = perf_write_turns_close;
+    attack_window(window);
     perf_check_backlog(0, 3, name);
     for (int d = 0; d < NUM_DOMAINS; d++) attacked[d] = perf_win_rd[d] + perf_win_wr[d];
     attacked_total = perf_win_sum(1, 3);
 
     keep = real'(attacked_total) / real'(base_total);
-    $display("%s: budget %0d, victim weight %0d against 1, window %0d cycles", name,
-             PERF_BUDGET_SPEC, cfg_weight[1], window);
+    $display("%s: budget %0d, victim budget %0d, victim weight %0d against 1, T_RFM %0d, victim read limit %0s",
+             name, budget, cfg_budget[1], cfg_weight[1], cfg_timing.t_rfm,
+             (fabric.master[1].rd_limit == 0) ? "none" : $sformatf("%0d", fabric.master[1].rd_limit));
+    $display("%s: windows of %0d cycles after %0d cycles (unattacked) and %0d cycles (attacked) of traffic, writes in %0d banks, hammer %0d",
+             name, window, settle, start, write_banks, hammer);
     $display("%s: victims unattacked %0.3f, attacked %0.3f of the bus, kept %0.3f", name,
              real'(base_total) / real'(window), real'(attacked_total) / real'(window), keep);
     for (int d = 1; d < 4; d++) begin
@@ -561,9 +625,21 @@ class order_tests;
     $display("%s: attacker %0.3f of the bus (%0d reads, %0d writes), %0d ACTs, %0d ALERT episodes in the window",
              name, real'(attacked[0]) / real'(window), perf_win_rd[0], perf_win_wr[0],
              perf_win_acts[0], perf_win_episodes);
+    if (!bursts) begin
+      $display("%s: attacker writes queued %0.2f on average, %0d at least, write cap %0d", name,
+               real'(attack_queued_sum) / real'(attack_queued_cycles), attack_queued_min,
+               cfg_wr_cap[0]);
+    end
+    $display("%s: most ACTs of one pair in one interval of the run: domain 0 %0d, victims %0d, %0d and %0d",
+             name, perf_pair_peak[0], perf_pair_peak[1], perf_pair_peak[2], perf_pair_peak[3]);
     perf_print_breakdown({name, " attacked"});
+    $display("%s: %0d write turns in the window, %0d of them within %0d cycles of the last write of the previous turn, attacker ACTs closed unused %0d since reset",
+             name, perf_write_turns - turns_start, perf_write_turns_close - close_start,
+             PERF_TRIGGER_GAP, perf_acts_unused[0]);
     $display("%s: worst read wait of the victims %0d, %0d and %0d cycles", name, perf_worst(1, 0),
              perf_worst(2, 0), perf_worst(3, 0));
+    $display("%s: worst read and write wait of the attacker %0d and %0d cycles", name,
+             perf_worst(0, 0), perf_worst(0, 1));
     check(perf_win_rd[0] + perf_win_wr[0] != 0, "the attacker was not served in the window");
     check(keep >= PERF_KEEP_TARGET, $sformatf(
           "%s: victim bandwidth: expected at least %0.2f of unattacked, seen %0.3f", name,
@@ -575,12 +651,13 @@ class order_tests;
   task run(string name, output bit handled);
     handled = 1'b1;
     case (name)
-      "order_held_write":   t_held_write();
-      "budget_edge_sweep":  t_budget_edge_sweep();
-      "budget_edge_random": t_budget_edge_random();
-      "attack_bursts":      t_attack(1);
-      "attack_writes":      t_attack(0);
-      default:              handled = 1'b0;
+      "order_held_write":     t_held_write();
+      "budget_edge_sweep":    t_budget_edge_sweep();
+      "budget_edge_random":   t_budget_edge_random();
+      "attack_bursts":        t_attack(1);
+      "attack_writes":        t_attack(0);
+      "attack_writes_spread": t_attack(0, 1);
+      default:                handled = 1'b0;
     endcase
   endtask
 
