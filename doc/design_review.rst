@@ -42,11 +42,10 @@ it. Tests that fail are named with their result and are listed in dv/known_issue
      - high
      - A domain streaming writes at its write cap below the high watermark waits for starvation while
        reads are pending, and WREADY low stops every domain.
-     - Whole-burst reservation at AW. Write mode also starts when a domain with queued writes is at
-       its write cap, or when no read has been eligible for the read idle time. A turn started by a
-       write cap serves the writes of the capped domains recorded at its start while they hit or
-       open rows in banks it has not written (L17), and the next such turn waits until a debt
-       scaled by the domains' weights is repaid.
+     - Whole-burst reservation at AW. Write mode also starts when a domain at its write cap has a
+       live write that hits, once the trigger gap and a debt scaled by the domains' weights allow,
+       or when no read has been eligible for the read idle time. Such a turn ends by the end rule
+       of Scheduler, section 5 (L17).
      - Top-level ``write_stream`` seeds 1 to 6 (the writer must be served within half its
        starvation threshold, with its write bandwidth and W stall cycles reported in the README),
        unit ``hz_sched`` direction tests, ``dir_cap_turn`` and ``dir_cap_share``. The starvation
@@ -169,7 +168,8 @@ same columns as section 1.
      - high
      - A throttled domain fills its write cap with writes that cannot activate. The at-cap trigger
        forces write mode, no write is eligible, and the direction flips every cycle.
-     - Throttled writes are ignored by every write-mode trigger and are never starving.
+     - Throttled writes that miss are stuck, so they move no write-mode trigger, and throttled
+       writes are never starving.
      - Top-level ``throttled_writes`` (victims keep 0.97 of their bandwidth), unit ``hz_sched``
        ``dir_throttled``.
    * - S3
@@ -330,8 +330,8 @@ the same columns as section 1.
        about 100 cycles but adds its weight to the debt, so the next turn comes 477 cycles later
        and a write waits 497 to 540 cycles against the 512 that ``write_stream`` allows.
      - A cycle of a turn adds no debt once the turn has served none of its writes for 32 cycles,
-       and a turn that ends with writes of its set pending starts no gap (Scheduler,
-       section 5).
+       and a turn that ends with a write of its set blocked starts no gap (Scheduler, section 5,
+       L18).
      - Top-level ``write_stream`` seeds 1 to 6.
    * - L5
      - medium
@@ -453,10 +453,9 @@ the same columns as section 1.
        write recovery, about 29 cycles each, and held write mode until none was live, so the
        other three domains kept 0.79 to 0.83 of their unattacked bandwidth, with the attacker's
        writes taking 0.5 percent of the bus.
-     - The cap and urgent triggers need a write of their kind that hits. While such a trigger
-       waits only for a hit, the write queue wins row-pick ties in read mode. A solo turn ends
-       once its set holds no hit and no live write in a bank that the turn has not yet written,
-       also inside its hold time (Scheduler, section 5).
+     - The cap and urgent triggers need a write of their kind that hits, and write prep lets the
+       write queue win row-pick ties in read mode. A solo turn ends by its end rule, also inside
+       its hold time (Scheduler, section 5).
      - Top-level ``attack_writes`` seeds 1 to 6 and, with every domain at budget 16 and T_RFM
        980, seeds 11 to 16, ``write_stream`` seeds 1 to 6, unit ``hz_sched`` ``dir_cap_ready``,
        ``dir_turn_bank`` and ``dir_turn_stall``.
@@ -466,10 +465,12 @@ the same columns as section 1.
        With the fix of L17 each write-cap turn left writes of its set missing behind its own, so
        it started no trigger gap and the next turn came as soon as the debt was paid: the other
        domains kept 0.74 to 0.83, and 0.82 before L17 at eight banks.
-     - A solo turn starts the gap unless it ends for the head, served none of its set, or leaves
-       a write of its set stuck other than by its throttle (Scheduler, section 5).
+     - A solo turn starts the gap unless a write of its set is still pending and the turn served
+       none of its set, a read is the head, or a write of its set is held other than by its
+       throttle (Scheduler, section 5).
      - Top-level ``attack_writes_spread`` seeds 1 and 2 (one and two banks, pass), seeds 4 and 8
-       (four and eight banks, fail at 0.845 and 0.819, listed in ``dv/known_issues.txt``), unit
+       (four and eight banks, fail at 0.845 and 0.819, listed in ``dv/known_issues.txt``), seeds
+       104 and 108 (four and eight banks with victims of weight 8 against 1, pass), unit
        ``hz_sched`` ``dir_turn_bank``.
    * - L19
      - medium
@@ -477,8 +478,8 @@ the same columns as section 1.
        In read mode its PRE waits for the hits, because only misses of the current direction
        count for the hit cap, so with the fix of L17 no write became a hit and the writes waited
        for their starvation threshold, 1077 cycles against the 512 of the test.
-     - While a solo trigger waits only for a hit, write misses count for the hit cap in read mode
-       (Scheduler, section 3.1).
+     - During write prep, write misses count for the hit cap in read mode (Scheduler, sections
+       3.1 and 5).
      - Top-level ``write_cap_rowhit`` seeds 1 and 2.
    * - L20
      - low

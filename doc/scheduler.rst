@@ -108,8 +108,7 @@ entries follow the row-hit-first rule like any entry.
 The hit cap limits the hits that an open row serves ahead of a waiting miss. A counter per bank
 counts the column grants to the bank in which a miss of the current direction was waiting in it,
 and every row grant to the bank clears it. A miss waits when it is pending, not throttled and not
-held by the pair order. In read mode a write miss also counts while a solo trigger waits only for a
-hit (section 5), so read hits cannot keep a capped domain from its rows until its writes starve.
+held by the pair order. During write prep (section 5) a write miss also counts in read mode.
 Once the count reaches ``HIT_CAP`` = 8, the grant of the cycle included,
 the bank's PRE is let through for as long as a miss waits, unless the bank holds the row of a head
 that hits. Without the cap, a domain that keeps hits to one row queued would hold the row against
@@ -178,7 +177,7 @@ below, highest first.
      - any, but only while no domain with activation credit has live row work
 
 Each queue picks its best row candidate. The higher class wins, and in a tie the queue of the
-current direction wins, or the write queue while a solo trigger waits only for a hit (section 5).
+current direction wins, or the write queue during write prep (section 5).
 Only the head's queue can offer class 0.
 
 When the head is a column candidate but the previous column grant masks it (another rank, the same
@@ -248,8 +247,8 @@ the direction is read and nothing is granted.
 The triggers count only live entries. An entry is live when it is pending, its same-block order is
 met, and it is not stuck. It is stuck when it is throttled and not a row hit, when its rank has a
 column block or its bank a bank block, or when it is not a row hit and ``i_act_stop``, the rank's
-ACT block or the pair order (section 3.1) holds its row command. The write count is the number of pending write entries that are not stuck.
-Throttled writes therefore move no trigger.
+ACT block or the pair order (section 3.1) holds its row command. The write count is the number of
+pending write entries that are not stuck, so throttled writes that miss move no trigger.
 
 A domain is at its write cap when ``i_wr_dom_at_cap`` is set for it, or when its pending writes plus
 ``ctrl.wr_full_margin`` exceed its ``wr_cap``. The second case covers a domain that stops a few
@@ -265,48 +264,58 @@ below.
      - Condition
    * - read to write
      - the head is a write, or, with no head that is a read, any of: write count at least
-       ``ctrl.wq_high``, a live urgent write that hits, a domain at its write cap with a live write
-       that hits, or ``ctrl.rd_idle`` cycles with no live read while a write is live
+       ``ctrl.wq_high``, the solo trigger (below), or ``ctrl.rd_idle`` cycles with no live read
+       while a write is live
    * - write to read
-     - the head is a read, or, with no head that is a write, either: write count at most
-       ``ctrl.wq_low`` with no live urgent write and no domain at its write cap with a live write,
-       or with a read live and none of these writes a hit (in a solo turn, the end of the turn
-       given below), or no live write while a read is live
+     - the head is a read, or, with no head that is a write, any of: no live write while a read
+       is live, the end of the turn (below) in a solo turn, or, in any other turn, write count at
+       most ``ctrl.wq_low`` and either no live urgent write and no domain at its write cap with a
+       live write, or a read live and none of these writes a hit
 
 The head alone sets the direction while it exists, so starving entries of the other direction wait
 for their turn as the head.
 
-Write mode ends inside its hold time once no write is live while a read is, because the rest of the
-hold would leave the data bus idle. A solo turn also ends inside its hold time.
+Inside its hold time, write mode ends once a read is live and the head is not a write, if no write
+is live or a solo turn has reached its end. The rest of the hold would leave the data bus idle, and
+the turnaround that the hold protects has been paid. The end of a solo turn is not taken in its
+first cycle, in which the summaries of its set are not registered yet.
 
-A write turn that was started only by a domain at its write cap or by an urgent write is a solo
-turn. It costs the other domains two turnarounds, so after it neither of these two triggers can
-start another for ``TRIGGER_GAP`` = 16 x ``MODE_HOLD`` = 256 cycles. The watermarks, the read idle
-time and the head are not affected. Both triggers need a live write of their own kind that hits, so
-a solo turn starts with data to move. While the gap and the debt allow a trigger and it waits only
-for a hit, the write queue also wins ties of the row pick in read mode (section 3.2), so the rows of
-these writes open while reads move data. The tie does not raise a row class, so the writes of a
-domain of weight 0, which never has activation credit (section 6), open their rows only in cycles
-in which no domain with credit has live row work.
+The solo trigger is a live urgent write that hits, or a live write that hits of a domain at its
+write cap while the debt (below) is paid, and it fires only when the trigger gap has run out. A
+write turn that was started only by the solo trigger is a solo turn. It costs the other domains two
+turnarounds, so most solo turns start a gap of ``TRIGGER_GAP`` = 16 x ``MODE_HOLD`` = 256 cycles
+when they end. The watermarks, the read idle time and the head are not affected by the gap.
+
+Write prep holds in read mode while ``ctrl.enable`` is set, no gap runs, and either a live urgent
+write exists or a domain at its write cap has a live write and the debt is paid. During write prep
+the write queue wins ties of the row pick (section 3.2) and the write misses of every domain count
+for the hit cap (section 3.1), so the rows of these writes open while reads move data and the solo
+trigger finds a hit. The tie does not raise a row class, so the writes of a domain of weight 0,
+which never has activation credit (section 6), open their rows only in cycles in which no domain
+with credit has live row work.
 
 When a solo turn starts, the pending writes of every domain at its write cap are recorded as the
-turn's set. The turn lasts while a write of its set or an urgent write is a live hit, or while a
-write of its set is live in a bank to which the turn has granted no write yet and the turn has
-served a write of its set within the last ``STALL_LIMIT`` cycles (below). Otherwise it ends, unless
-no read is live while a write of its set or an urgent write still is. Rows of other banks open while
-the turn moves data, but a miss behind a write of the turn in its own bank waits out the write
-recovery, tRP and tRCD (about 29 cycles at the reset timing), in which the data bus would idle, so
-that miss goes to a later turn. Writes that miss in one bank are therefore served one per turn and
-gap, each turn as long as its column command and the pipeline, with the turnarounds around it. The
-cap and the low watermark do not extend a solo turn, so the writes that a domain refills during the
-turn wait for the next one. A solo turn in which the write count reaches ``ctrl.wq_high`` continues
-as a watermark turn and starts no gap. A solo turn starts no gap either when it ends for the head,
-having served none of its set, or with a write of its set stuck for a reason other than its throttle
-(section 3.1), such as a refresh of its rank. Those writes can then start the next turn as soon as
-the debt allows and one of them hits, because a gap would add a whole ``TRIGGER_GAP`` to their wait.
-A throttle holds a write to the next interval anyway. Writes left because they miss behind the
-turn's own writes wait for the gap, or a domain whose writes miss behind each other in a few banks
-would take a turn every time its debt is paid.
+turn's set. The turn reaches its end once none of the following holds:
+
+* a write of its set or an urgent write is a live hit,
+* a write of its set is live in a bank to which the turn has granted no write yet, and the turn has
+  served a write of its set within the last ``STALL_LIMIT`` cycles (below),
+* no read is live while a write of its set or an urgent write is.
+
+Rows of other banks open while the turn moves data, but a miss behind a write of the turn in its own
+bank waits out the write recovery, tRP and tRCD (about 29 cycles at the reset timing), so that miss
+goes to a later turn. Writes that miss in one bank are therefore served one per turn, each turn as
+long as its column command and the pipeline, with the turnarounds around it. The cap and the low
+watermark do not extend a solo turn, so the writes that a domain refills during the turn wait for
+the next one. A solo turn in which the write count reaches ``ctrl.wq_high`` continues as a
+watermark turn and starts no gap.
+
+A solo turn starts the gap when it ends, unless a write of its set is still pending and either the
+turn served none of its set, a read is the head, or a write of its set is pending, not live and not
+throttled (held by a block, ``i_act_stop``, the pair order or its same-block order). Those writes start the next turn once the debt is paid, their domain is still at
+its cap and one of them hits, because a gap would add a whole ``TRIGGER_GAP`` to their wait. Writes
+held by their throttle, which holds them to the next interval anyway, and writes that miss behind a
+write of the turn in their bank wait for the gap.
 
 A domain at its write cap also pays for the time of its solo turns. Every charged cycle of a solo
 turn adds the sum of the weights of the domains with a live read or write to a debt, and every cycle
@@ -324,14 +333,17 @@ is held that long by a refresh or an RFM of its rank, whose time the domain did 
 tRFCsb and tRFM are 104, 46 and 123 cycles at the reset timing), while the bank rules in the way of
 one write add up to less (tRAS, tRP and tRCD are 12, 6 and 6 cycles). A refresh or RFM blocks the
 columns of its rank, so the writes of the set are stuck and the turn ends while a read is live.
+After ``STALL_LIMIT`` cycles without a served write, a write of the set in a bank that the turn has
+not written no longer holds the turn either.
 Charging such a stall would push the next turn out by W / w times tRFC1, about 400 cycles for W / w =
 4. The charge resumes with the next write that the turn serves.
 
 A domain that keeps itself at its write cap therefore takes at most one turn from the others every
-256 cycles, or every time its debt is paid if that is longer, after each turn that served its set.
-When the debt is paid inside the gap, each of its writes is served within the rest of one turn, the
-gap and the next turn, unless a block or the head intervenes or it misses behind other writes of the
-set in its bank, each of which adds a gap. Ending the turn as soon as the domain falls below its cap
+256 cycles, or every time its debt is paid if that is longer, after each turn that served its set,
+unless the turn ended for a read head or with a write of its set stuck. When the debt is paid inside
+the gap, each of its writes is served within the rest of one turn, the gap and the next turn, unless
+a block or the head intervenes or it misses behind a write of the turn in its bank, each of which
+adds a gap. Ending the turn as soon as the domain falls below its cap
 would serve only part of its writes and leave the rest for one or two further gaps. The starvation bound of section 7 is not changed, because the head still sets the direction
 over a solo turn.
 
@@ -689,8 +701,9 @@ and 2.
      - a solo turn whose set holds a hit and a miss in one bank and misses in two banks that wait
        for tRC. The misses of the other banks are served in the turn, and the miss behind the hit is
        left for a later turn, which starts with that write a hit after the trigger gap. The case
-       runs with weights of 0, which make no debt, and with weights 4 and 1 for the reader and the
-       writer
+       runs with weights of 0, which make no debt, and with weights 40 and 1 for the reader and the
+       writer, where the later turn starts once the debt of 41 per cycle of the first turn is
+       repaid, within a margin of two turn cycles and 100 cycles
      - pass
    * - dir_turn_stall
      - a solo turn whose other write is in a bank held not ready, beside a read backlog, ends at

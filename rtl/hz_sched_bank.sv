@@ -186,9 +186,8 @@ module hz_sched_bank
   // A row that has taken HIT_CAP column commands while a miss of the current
   // direction waited in its bank is closed for that miss like a head's bank.
   // The column grant of this cycle counts already, so that no hit past the
-  // cap is offered to stage 2. While a write turn waits for its rows to open,
-  // write misses count in read mode, or read hits could keep a capped domain's
-  // bank from it until its writes starve.
+  // cap is offered to stage 2. During write prep, write misses count in read
+  // mode as well.
   assign miss_cur = i_write_mode ? i_wr_miss :
                     (i_rd_miss | (i_wr_miss & {NUM_BANKS{i_write_prep}}));
 

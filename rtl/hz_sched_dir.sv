@@ -46,8 +46,8 @@ module hz_sched_dir
   // Read time after a write turn that only a write cap or an urgent write
   // started, before either may start another
   localparam int TRIGGER_GAP = 16 * MODE_HOLD;
-  // A solo turn that serves none of its writes for this long waits on a refresh
-  // or an RFM of their rank, and the rest of that wait is not charged as debt
+  // A solo turn that serves none of its set for this long is held by a refresh
+  // or an RFM, so it stops adding debt and stops waiting for unwritten banks
   localparam int STALL_LIMIT = 2 * MODE_HOLD;
 
   localparam int HOLD_W = $clog2(MODE_HOLD);
@@ -161,9 +161,7 @@ module hz_sched_dir
   // ===========================================================================
   assign wq_ready = i_wq_live & i_wq_hit;
 
-  // A live write in a bank that the turn has not written yet opens its row
-  // while other banks move data. A miss behind a write of the turn in its own
-  // bank waits out the write recovery and tRP, so it does not hold the turn.
+  // Fresh writes: live, in a bank with no write granted in this turn
   always_comb begin
     for (int i = 0; i < WQ_DEPTH; i++) begin
       wq_fresh[i] = i_wq_live[i] && !turn_bank_r[i_wq_bank[i]];
@@ -236,12 +234,8 @@ module hz_sched_dir
   // The oldest starving entry sets the direction over every other trigger.
   // A domain at its cap or an urgent write starts a solo turn, which costs the
   // other domains two turnarounds, so solo turns are spaced by TRIGGER_GAP
-  // cycles, and cap turns also by their debt. A solo turn serves the writes
-  // that the domains at their cap had queued when it started, but only while
-  // one of them or an urgent write hits an open row. Its misses are opened in
-  // read mode, where the write queue wins row ties while a trigger waits for
-  // nothing else, so that writes missing in one bank take the bus only for
-  // their data.
+  // cycles, and cap turns also by their debt. Write prep opens the rows of
+  // their writes in read mode, so that a solo turn starts on a hit.
   assign solo_trigger = (urgent_ready_r || (cap_ready_r && (debt_r == '0))) && (gap_r == '0);
   assign o_write_prep = i_ctrl.enable && (dir_r == DIR_READ) && (gap_r == '0) &&
                         (wr_urgent_r || (wr_cap_r && (debt_r == '0)));
@@ -251,9 +245,7 @@ module hz_sched_dir
   // Write mode ends inside its hold time once no write is left to serve, because
   // the rest of the hold would leave the data bus idle. The turnaround that the
   // hold protects has then already been paid.
-  // A solo turn ends there too once its writes only miss behind its own
-  // writes, or wait on a stall, because the bus would idle until their rows
-  // open.
+  // A solo turn ends there too once its end rule holds.
   assign write_done = (dir_r == DIR_WRITE) && rd_live_r && !head_write_r &&
                       (!wr_live_r || (solo_r && solo_done));
 
@@ -301,13 +293,9 @@ module hz_sched_dir
     end
   end
 
-  // A solo turn that ends for the head, or with writes of its set held by a
-  // block or with none of them served, starts no gap. Those writes start the
-  // next turn once the debt is paid, because a gap would add a whole
-  // TRIGGER_GAP to their wait. A throttle holds them to the next interval
-  // anyway. Writes left because they miss behind the turn's own writes wait
-  // for the gap, or a domain whose writes miss behind each other in a few
-  // banks would take a turn every time its debt is paid.
+  // A solo turn starts the gap unless writes of its set remain and it served
+  // none of them, one of them is stuck other than by its throttle, or a read
+  // is the head. Those writes start the next turn once the debt is paid.
   assign turn_left = |turn_set_r;
 
   always_comb begin

@@ -229,7 +229,7 @@ module hz_sched_grant
   );
 
   // Row pick across the queues: higher class first, then the current direction,
-  // or the writes while a write turn waits for their rows to open
+  // or the writes during write prep
   assign row_pick_write = wr_row_valid &&
                           (!rd_row_valid || (wr_row_class < rd_row_class) ||
                            ((wr_row_class == rd_row_class) && (i_write_mode || i_write_prep)));

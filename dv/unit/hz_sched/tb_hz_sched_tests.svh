@@ -661,7 +661,8 @@ endtask
 // the turn. A2 waits out the write recovery of A1, tRP and tRCD, so it is left
 // for a later turn that starts with A2 a hit, after the trigger gap that the
 // first turn starts because it served writes of its set. Weights of 0 make no
-// debt, and weights of 4 and 1 make a debt of 5 per cycle of the first turn.
+// debt, and weights of 40 and 1 make a debt of 41 per cycle of the first turn,
+// which outlasts the gap.
 task automatic turn_bank_round(int row, output longint turn, output longint wait_cycles);
   int     x;
   int     y;
@@ -716,7 +717,7 @@ task automatic turn_bank_round(int row, output longint turn, output longint wait
         "A2 served in the first turn behind A1 in its bank");
 
   // Later turn for A2
-  wait_mode(1'b1, 600, waited);
+  wait_mode(1'b1, 3000, waited);
   second_start = cycle;
   check(write_mode, "no turn for A2");
   check(ent[entry_a2].pending && ent[entry_a2].hit, "turn for A2 started while A2 missed");
@@ -745,19 +746,25 @@ task automatic test_dir_turn_bank();
   start();
   turn_bank_round(5, turn, wait_cycles);
 
-  // Debt of the later turn
+  // Debt of the later turn, at most a few cycles off the turn as seen here
   run_cycles(TRIGGER_GAP + 50);
-  dom_cfg[0].weight = 8'd4;
+  dom_cfg[0].weight = 8'd40;
   dom_cfg[1].weight = 8'd1;
   turn_bank_round(7, turn, wait_cycles);
-  check(wait_cycles >= 5 * turn - 5, $sformatf(
-        "turn for A2 %0d cycles after a turn of %0d cycles at weight 1 against 5", wait_cycles,
+  check(41 * (turn - 2) > TRIGGER_GAP, $sformatf(
+        "first turn of %0d cycles too short for its debt to outlast the gap", turn));
+  check(wait_cycles >= 41 * (turn - 2), $sformatf(
+        "turn for A2 %0d cycles after a turn of %0d cycles at weight 1 against 41", wait_cycles,
         turn));
+  check(wait_cycles <= 41 * (turn + 2) + 100, $sformatf(
+        "turn for A2 %0d cycles after a turn of %0d cycles at weight 1 against 41, past its debt",
+        wait_cycles, turn));
   drain(2000);
 endtask
 
 // A solo turn serves W1, a hit, while W2 in a fresh bank that is held not
-// ready cannot be served. The turn ends STALL_LIMIT cycles after W1.
+// ready cannot be served. The turn ends STALL_LIMIT to STALL_LIMIT +
+// STALL_SLACK cycles after W1.
 task automatic test_dir_turn_stall();
   int     x;
   int     y;
