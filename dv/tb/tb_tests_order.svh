@@ -492,7 +492,9 @@ class order_tests;
   // +AW_BANKS=N banks of rank 1 (default 1), so that they are not throttled by
   // the hammered bank's budget. Every write goes to a new row of its bank.
   // +AW_HAMMER=0 leaves out the attacker's reads and +AW_BUDGET=N sets its
-  // budget (default PERF_BUDGET_SPEC, 0 for none).
+  // budget (default PERF_BUDGET_SPEC, 0 for none). +VICTIM_WEIGHT=N gives each
+  // victim that weight against the attacker's 1 (default 8 for attack_bursts,
+  // 1 otherwise).
   // The windows and the measurement are those of hammer_budget.
   // +ATTACK_ALL_BUDGETS runs attack_writes with budget 16 for domains 0 to 3,
   // weights of 1, T_RFM 980, victims of 16 reads outstanding each, and
@@ -547,6 +549,7 @@ class order_tests;
     int              write_banks;
     int              hammer;
     int              budget;
+    int              victim_weight;
     longint unsigned turns_start;
     longint unsigned close_start;
     longint signed   window;
@@ -571,7 +574,8 @@ class order_tests;
       for (int d = 1; d < 4; d++) cfg_budget[d] = 8'(PERF_BUDGET_SPEC);
       cfg_timing.t_rfm = 11'd980;
     end
-    for (int d = 1; d < 4; d++) cfg_weight[d] = bursts ? 8'd8 : 8'd1;
+    if (!$value$plusargs("VICTIM_WEIGHT=%d", victim_weight)) victim_weight = bursts ? 8 : 1;
+    for (int d = 1; d < 4; d++) cfg_weight[d] = 8'(victim_weight);
     cfg_weight[0] = 8'd1;
     window = all_budgets ? ATTACK_WINDOW : PERF_WINDOW_REFI * perf_refi();
     settle = all_budgets ? ATTACK_START : PERF_WARMUP;
