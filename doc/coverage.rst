@@ -107,26 +107,28 @@ first.
 4 Results
 =========
 
-The figures below come from ``make test`` and ``make coverage`` of revision a4f61ca, run by
+The figures below come from ``make test`` and ``make coverage`` of revision 73e62f3, run by
 ``.ci/run`` on a clean clone on an 8-core machine. The run contains every unit and top-level test
-of the suite (653 runs). The unit tests of ``hz_bank_timing`` run without coverage (section 1), and
-so do the top-level tests of the small build, whose RTL is the same. The following table gives the result of ``scripts/coverage.py`` on
-the merged file.
+of the suite (677 runs). The unit tests of ``hz_bank_timing`` run without coverage (section 1), and
+so do the top-level tests of the small build, whose RTL is the same. The following table gives the
+result of ``scripts/coverage.py`` on the merged file.
 
 =================  ==========  ===========  ============  =======
 Measure            Hit         Total        Excluded      Result
 =================  ==========  ===========  ============  =======
-RTL line points    575         585          76            98.3 %
-RTL branch points  761         770          98            98.8 %
+RTL line points    585         591          76            99.0 %
+RTL branch points  765         774          98            98.8 %
 Cover points       42          42           none          100 %
 =================  ==========  ===========  ============  =======
 
 Every cover point of section 3 was hit. The least covered files are ``hz_refresh_window.sv`` (6 of
-7 points), ``hz_csr.sv`` (51 of 57), ``hz_refresh_seq_cmd.sv`` (32 of 34), ``hz_sched_elig.sv``
-(16 of 17), ``hz_sched_dir.sv`` (56 of 58), ``hz_refresh_seq.sv`` (119 of 123),
-``hz_refresh_alert_check.sv`` (41 of 42) and ``hz_refresh.sv`` (44 of 45). The points not hit are
+7 points), ``hz_csr.sv`` (51 of 57), ``hz_sched_elig.sv`` (16 of 17), ``hz_refresh_seq_cmd.sv`` (33
+of 34), ``hz_sched_dir.sv`` (66 of 68), ``hz_refresh_alert_check.sv`` (41 of 42),
+``hz_refresh_policy.sv`` (57 of 58) and ``hz_refresh_seq.sv`` (121 of 123). The points not hit are
 listed at the end of ``build/coverage/report.txt``. Six are in the functions of ``hz_csr.sv`` that
 give the width and position of each timing register, which are evaluated at elaboration, and one is
 the saturation of the quiet-window cycle counter of ``hz_refresh_window.sv``, which the window of
-no test is long enough to reach. The others are single cases of the refresh unit, its sequencer and
-its ALERT checker, the direction policy and the eligibility filter, which were not read further.
+no test is long enough to reach. The two of ``hz_sched_dir.sv`` are the saturation of the read idle
+counter and of the solo turn debt, which no test reaches either. The others are single cases of the
+refresh unit's sequencer, policy and ALERT checker and of the eligibility filter, which were not
+read further.

@@ -495,14 +495,14 @@ reached its budget with a write in the cycle before a boundary is not
 throttled in the new interval.
 
 The recommended budget is 16 activations per bank per interval. With it, a domain that hammers one
-row with single reads at threshold 64 and 350 ns RFM service leaves the other three domains 0.896
-of their unattacked bandwidth (``make test``, ``hammer_budget`` seed 1, revision 2d1f23f). An
-attacker that sends multi-beat read and write bursts leaves them 0.856 when each victim has weight
-8 against the attacker's 1 (seed 2), and 0.778 at equal weights (seed 3), which is below the 0.85
-target. A sweep of the burst attacker at weight 8 on ten further seeds (102 to 1002) kept 0.791 to
-0.828 on nine of them and 0.855 on one, so the target is not met against a burst attacker at
-either weighting, and seed 2 is a favourable draw. Seed 302 (0.791) is in the suite as a known
-issue. No budget that meets the target against a burst attacker has been found.
+row with single reads at threshold 64 and 350 ns RFM service leaves the other three domains 0.893
+of their unattacked bandwidth (``make test``, ``hammer_budget`` seed 1, revision 73e62f3). An
+attacker that sends multi-beat read and write bursts leaves them 0.859 and 0.909 when each victim
+has weight 8 against the attacker's 1 (seeds 2 and 302), and 0.827 at equal weights (seed 3),
+which is below the 0.85 target. The weight-8 run on nine further seeds (102 to 1002 without 302),
+run by hand, kept 0.859 to 0.943 on eight of them and 0.847 on seed 602, so the target against a
+burst attacker of weight 1 against 8 is not met on every seed. Other budgets were not run on this
+revision.
 
 5 Reset
 =======
@@ -851,7 +851,7 @@ tRFC1, tRFCsb, tRREFD (REFsb to REFsb and to ACT) and tRFM. The traffic stub of
 fourth cycle after it is on the bus, as the scheduler does. Every run also
 carries the assertions of the units, ``a_rank_alert_bound`` included. The
 results below were taken with seeds 1 and 2 (``make unit-hz_refresh``, ``make
-unit-hz_prac``) in ``make test`` of revision 2d1f23f, all passing. The testbench of
+unit-hz_prac``) in ``make test`` of revision 73e62f3, all passing. The testbench of
 ``hz_prac`` does not contain ``hz_refresh``.
 
 =========================  ===================================================================
@@ -950,8 +950,8 @@ cycles before it for the switch to periodic mode, and not every pair of stop
 bound and offset is run.
 
 The heavy-hitter pipeline of the full size has been timed only before
-placement. ``hz_prac`` meets the clock with +1,478.5 ps in the full-size
-synthesis of revision 8c69ccd (Synthesis and timing, section 2), and the small
+placement. ``hz_prac`` meets the clock with +1,472.3 ps in the full-size
+synthesis of revision 0358537 (Synthesis and timing, section 2), and the small
 build of ``hz_prac`` passed its layout checks on the final RTL (Synthesis and
 timing, section 4.3). An earlier standalone Yosys and OpenSTA run of ``hz_prac_hh`` at the slow
 corner, with no buffer insertion, showed 0.70 ns of logic after the bank select

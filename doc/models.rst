@@ -270,7 +270,7 @@ changes as well. ``prd_switch_demand``, ``prd_switch_periodic``, ``prd_mode_traf
 ``quota_switch_p2d``, ``quota_switch_d2p`` and ``quota_mode_traffic`` compare every counter with the
 model, besides their own checks of STALL, EPISODE and RFM against the specification.
 
-The following table gives the top-level runs of the model in ``make test`` of revision a4f61ca,
+The following table gives the top-level runs of the model in ``make test`` of revision 73e62f3,
 run by ``.ci/run``, every seed of each list.
 
 ======================  ====  ==================================================================
@@ -283,9 +283,9 @@ Test list               Runs  Result
 ``tests_limits.list``   14    All pass
 ``tests_maint.list``    26    All pass
 ``tests_mix.list``      14    All pass
-``tests_order.list``    9     ``attack_writes`` seeds 1 and 2 fail as listed in
+``tests_order.list``    25    ``attack_writes_spread`` seeds 4 and 8 fail as listed in
                               ``dv/known_issues.txt``, the others pass
-``tests_perf.list``     41    All pass
+``tests_perf.list``     43    All pass
 ``tests_prd.list``      26    All pass
 ``tests_quota.list``    6     All pass
 ``small_build.list``    3     All pass, on the small build
@@ -363,32 +363,31 @@ in periodic mode, with phase 0 in period 0 of each rank as the Hazelton-DMC inte
 section 6.7, gives it. In the period that holds an apply it accepts an ACT that meets either the old
 or the new quota and phase, and any ACT when the apply switches to periodic mode.
 
-The following table gives the results in ``make test`` of revision 2d1f23f, run by ``.ci/run``
-with coverage beside the rest of the suite, with the wall time of each run. ``mix_weight_zero``
-first stopped on the assertion ``a_credit_weight`` of ``hz_sched_elig`` in the cycle in which a
-weight of 0 went live (cycles 1132, 1096 and 991), because the domain kept its credit. A weight set
-to 0 now drops the credit (Scheduler, section 6).
+The following table gives the results in ``make test`` of revision 73e62f3, run by ``.ci/run``
+with coverage beside the rest of the suite. ``mix_weight_zero`` first stopped on the assertion
+``a_credit_weight`` of ``hz_sched_elig`` in the cycle in which a weight of 0 went live, because the
+domain kept its credit. A weight set to 0 now drops the credit (Scheduler, section 6).
 
 ===================  ======  ======  ===============================================================
 Test                 Seed    Result  Run
 ===================  ======  ======  ===============================================================
-``mix_demand``       1       pass    52.1 s, 15 episodes, 398 error beats, 115 ACTs at budget
-``mix_demand``       2       pass    21.4 s, 6 episodes, 362 error beats, 33 ACTs at budget
-``mix_demand``       3       pass    42.5 s, 9 episodes, 573 error beats, 292 ACTs at budget
-``mix_alert``        1       pass    18.2 s, 12 episodes, 10 ALERTs raised
-``mix_alert``        2       pass    17.1 s, 13 episodes, 10 ALERTs raised
-``mix_alert``        3       pass    15.3 s, 12 episodes, 10 ALERTs raised
-``mix_modes``        1       pass    23.3 s, 5 mode switches, 3 periodic holds, 2 of them in force
-                                     at a switch to demand mode, 81 ACTs judged by the quota model
-``mix_modes``        2       pass    17.0 s, 6 mode switches, 4 periodic holds, 1 demand episode in
-                                     force at a switch to periodic mode, 211 ACTs judged
-``mix_modes``        3       pass    15.7 s, 4 mode switches, 4 periodic holds, 1 of them in force
-                                     at a switch to demand mode, 121 ACTs judged
-``mix_weight_zero``  1 to 3  pass    5.3 s, 3.1 s and 3.8 s, no assertion, every request completed
+``mix_demand``       1       pass    13 episodes, 398 error beats, 76 ACTs at budget
+``mix_demand``       2       pass    5 episodes, 362 error beats, 74 ACTs at budget
+``mix_demand``       3       pass    9 episodes, 573 error beats, 268 ACTs at budget
+``mix_alert``        1       pass    14 episodes, 10 ALERTs raised
+``mix_alert``        2       pass    13 episodes, 10 ALERTs raised
+``mix_alert``        3       pass    14 episodes, 10 ALERTs raised
+``mix_modes``        1       pass    5 mode switches, 3 periodic holds, 2 of them in force at a
+                                     switch to demand mode, 54 ACTs judged by the quota model
+``mix_modes``        2       pass    6 mode switches, 4 periodic holds, 1 demand episode in force
+                                     at a switch to periodic mode, 175 ACTs judged
+``mix_modes``        3       pass    4 mode switches, 5 periodic holds, 2 of them in force at a
+                                     switch to demand mode, 86 ACTs judged
+``mix_weight_zero``  1 to 3  pass    no assertion, every request completed
 ===================  ======  ======  ===============================================================
 
-In each of the three holds of ``mix_modes`` that became demand episodes an RFMab was inside its
+In each of the four holds of ``mix_modes`` that became demand episodes an RFMab was inside its
 tRFM at the switch, so the 63-cycle check was exempt, and the first RFMab followed the switch after
-27, 13 and 9 cycles. The test names the switch to the model of section 8.3 and compares STALL, but
-not RFM and PRD_RFM (section 8.4).
+57, 18, 9 and 9 cycles. The test names the switch to the model of section 8.3 and compares STALL,
+but not RFM and PRD_RFM (section 8.4).
 

@@ -752,10 +752,11 @@ Maintenance commands on the issued bus and ``i_interval_start`` are not driven b
 9 Implementation
 ================
 
-``make synth`` of revision 8c69ccd gives ``hz_sched`` 4,502 registers and +486.5 ps of worst
-register slack at the slow corner before placement (Synthesis and timing, section 2). The head
-register and the kept banks of stage 2 (section 7.1) are kept off the pick paths of stage 2, which
-read the kept banks from registers with one bank lookup per entry beside the existing masks.
+``make synth`` of revision 0358537, whose RTL differs from the final only in comments, gives
+``hz_sched`` 4,572 registers and +529.6 ps of worst register slack at the slow corner before
+placement (Synthesis and timing, section 2). The head register and the kept banks of stage 2
+(section 7.1) are kept off the pick paths of stage 2, which read the kept banks from registers with
+one bank lookup per entry beside the existing masks.
 
 The pair order (section 3.1) compares the domain and bank of every read with those of every write,
 64 by 32 comparisons of 10 bits, and reads the order matrix of ``hz_sched_head``. Its result enters
@@ -766,4 +767,5 @@ summaries. Both are in the figures above.
 The direction control of section 5 keeps a record of the banks written in the current turn, one bit
 per bank, and looks up the bank of every write entry in it. That lookup, the hit summaries of the
 turn's set and of the capped domains' writes are registered before they steer the direction, so
-their one-cycle lag is covered by the first cycle of a turn, in which the turn cannot end.
+their one-cycle lag is covered by the first cycle of a turn, in which the end rule of the turn is
+not taken. These are in the figures above as well.

@@ -47,26 +47,26 @@ check and not sign-off.
 2 Full-size synthesis
 =====================
 
-``make synth`` of revision 8c69ccd, which holds the final RTL, gave 755,932 cells, of which 50,020
-are flip-flops and 23 are register-file macros, and every unit meets the clock at the slow corner
-before placement. Synthesis took 43 minutes with two threads beside four layout runs and
-``.ci/run``, with a peak of 2.8 GB. The worst path of the whole design, ports included, has
-+445.3 ps of slack and ends at ``o_wr_domain_full`` of ``hz_axi_front``. The following table
-gives the registers and the worst register slack of each unit, beside the figures of revision
-89122d9, which lacks the pair order and the hit cap of the scheduler, the wait restart and the
-boundary rule of the request queue, and the own-RFM end check of the ALERT back-off engine.
+``make synth`` of revision 0358537, whose RTL differs from the final only in comments, gave
+760,190 cells, of which 50,090 are flip-flops and 23 are register-file macros, and every unit meets
+the clock at the slow corner before placement. Synthesis took 65 minutes beside two layout runs and
+``.ci/run``, with a peak of 2.9 GB. The worst path of the whole design, ports included, has +454.4
+ps of slack and ends at ``o_wr_domain_full`` of ``hz_axi_front``. The following table gives the
+registers and the worst register slack of each unit, beside the figures of revision 8c69ccd, which
+lacks the direction rules of the write turns (Scheduler, section 5). Only ``hz_sched`` differs in
+RTL between the two, and the other units differ only by the run of the synthesis tool.
 
 ==================  =========  ==========  ==========
-Unit                Registers  8c69ccd     89122d9
+Unit                Registers  0358537     8c69ccd
 ==================  =========  ==========  ==========
-``hz_axi_front``    9,821      +445.3      +455.9
-``hz_req_queue``    12,343     +512.5      +321.7
-``hz_bank_timing``  5,237      +1,167.5    +1,111.3
-``hz_sched``        4,502      +486.5      +641.0
+``hz_axi_front``    9,821      +454.4      +445.3
+``hz_req_queue``    12,343     +512.1      +512.5
+``hz_bank_timing``  5,237      +1,210.7    +1,167.5
+``hz_sched``        4,572      +529.6      +486.5
 ``hz_dfi_if``       1,173      +1,874.3    +1,874.3
-``hz_refresh``      1,063      +966.2      +1,085.7
-``hz_prac``         8,245      +1,478.5    +1,559.4
-``hz_csr``          7,659      +1,257.0    +1,259.2
+``hz_refresh``      1,063      +973.9      +966.2
+``hz_prac``         8,245      +1,472.3    +1,478.5
+``hz_csr``          7,659      +1,257.0    +1,257.0
 ==================  =========  ==========  ==========
 
 The read allocation path runs from the free count of the read free list through the round-robin
@@ -74,7 +74,8 @@ split pick of ``hz_axi_front`` into the allocation select of the read entries, a
 with no buffer. Each entry forms its own view of its throttle, exemption and pending bits from its
 registers alone, so the select drives only the last multiplexer before the entry's registers.
 The pair order of the scheduler adds a comparison of every read entry with every write entry of
-the same domain and bank to stage 1, and with it ``hz_sched`` keeps +486.5 ps.
+the same domain and bank to stage 1, and with it and the direction rules ``hz_sched`` keeps
++529.6 ps.
 
 3 Small build
 =============
@@ -128,8 +129,8 @@ hold 16 and 8 entries, the saturated caps and watermarks act as their register v
 the write-cap trigger of the scheduler are set. The unit runs ``hz_axi_front_small`` and
 ``hz_csr_small`` of ``make test`` check the front end and the register file on the small build.
 
-The small build of revision 8c69ccd, synthesized by the first step of ``make pnr``, has 159,842
-cells, of which 17,227 are flip-flops and 29 are register-file macros. Its timing is that of the
+The small build of revision 0358537, synthesized by the first step of ``make pnr``, has 160,182
+cells, of which 17,241 are flip-flops and 29 are register-file macros. Its timing is that of the
 placed whole build in section 4.3, which includes the paths between units.
 
 The small build is still more than three times the 40,000 cells that one layout run can take
@@ -333,25 +334,26 @@ The runs were made with the flow commands of ``syn/run_pnr.sh`` on a copy of the
 with two or three threads each, four or five runs at a time beside ``.ci/run`` on the machine's
 eight cores and 23 GB.
 
-The placement step on the whole small build of revision 8c69ccd, which holds the final RTL, passed
+The placement step on the whole small build of revision 0358537, whose RTL differs from the final
+only in comments, passed
 ``scripts/check_pnr.py --placed``. The following table gives its figures, with placement
 parasitics and the propagated clock after clock tree synthesis.
 
 =================================  ==================
 Check                              Whole small build
 =================================  ==================
-Revision                           8c69ccd
-Cells after synthesis              159,842
-Hold buffers of clock tree step    9,411
-Setup slack, slow corner (WC)      +2.9 ps
-Hold slack, slow corner (WC)       +21.4 ps
-Setup slack, fast corner (BC)      +718.6 ps
+Revision                           0358537
+Cells after synthesis              160,182
+Hold buffers of clock tree step    9,159
+Setup slack, slow corner (WC)      +4.4 ps
+Hold slack, slow corner (WC)       +19.3 ps
+Setup slack, fast corner (BC)      +708.3 ps
 Hold slack, fast corner (BC)       +2.7 ps
 =================================  ==================
 
-The worst setup path runs from the input port ``i_axi_awlen`` through the AW admission logic of
+The worst setup path runs from the input port ``i_axi_awuser`` through the AW admission logic of
 ``hz_axi_front`` to the output port ``o_axi_awready``, within the 600 ps port budgets of the top.
-The worst hold paths end at the data inputs of the write data buffer macros. This step stops
+The worst hold paths end at the data inputs of the read data buffer macros. This step stops
 after clock tree synthesis, so its wires are estimates from placement and it has no routing check.
 
 The following table gives the unit layouts on the final RTL that passed every check of
@@ -360,19 +362,20 @@ The following table gives the unit layouts on the final RTL that passed every ch
 =================================  ================  ================  ================  ================
 Check                              ``hz_refresh``    ``hz_prac``       ``hz_sched``      ``hz_csr``
 =================================  ================  ================  ================  ================
-Revision                           8c69ccd           8c69ccd           8c69ccd           60230b6
-Cells after synthesis              4,779             11,953            17,996            28,289
-Hold buffers of clock tree step    52                543               20                907
-Signal nets routed                 4,918 of 4,918    12,788 of 12,788  18,582 of 18,582  28,387 of 28,387
+Revision                           8c69ccd           8c69ccd           0358537           60230b6
+Cells after synthesis              4,779             11,953            18,037            28,289
+Hold buffers of clock tree step    52                543               14                907
+Signal nets routed                 4,918 of 4,918    12,788 of 12,788  18,621 of 18,621  28,387 of 28,387
 Router DRC violations              0                 0                 0                 0
-Setup slack, slow corner (WC)      +359.0 ps         +1,067.6 ps       +250.6 ps         +696.2 ps
-Hold slack, slow corner (WC)       +27.5 ps          +19.9 ps          +14.5 ps          +26.5 ps
-Setup slack, fast corner (BC)      +1,351.5 ps       +1,332.9 ps       +1,320.0 ps       +1,363.3 ps
-Hold slack, fast corner (BC)       +4.1 ps           +1.0 ps           +4.3 ps           +5.5 ps
+Setup slack, slow corner (WC)      +359.0 ps         +1,067.6 ps       +257.1 ps         +696.2 ps
+Hold slack, slow corner (WC)       +27.5 ps          +19.9 ps          +27.3 ps          +26.5 ps
+Setup slack, fast corner (BC)      +1,351.5 ps       +1,332.9 ps       +1,307.4 ps       +1,363.3 ps
+Hold slack, fast corner (BC)       +4.1 ps           +1.0 ps           +5.0 ps           +5.5 ps
 =================================  ================  ================  ================  ================
 
-The RTL of ``hz_csr`` and of the packages it uses is the same in revision 60230b6 as in the final
-RTL. ``hz_dfi_if`` and ``hz_bank_timing``, whose RTL has not changed since, keep their layouts of
+The RTL of ``hz_refresh``, ``hz_prac`` and ``hz_req_queue`` is the same in revision 8c69ccd as in
+the final RTL, that of ``hz_csr`` and of the packages it uses is the same in revision 60230b6, and
+that of ``hz_sched`` in revision 0358537 differs from the final only in comments. ``hz_dfi_if`` and ``hz_bank_timing``, whose RTL has not changed since, keep their layouts of
 revisions 87e1c12 and 586b792, which passed the same checks. ``hz_bank_timing`` was laid out with
 an earlier input delay constraint and was timed again with ``syn/signoff.tcl`` after reading the
 current ``syn/constraint.sdc``.
@@ -403,7 +406,7 @@ hold in clock tree synthesis and stopped in global routing (section 4.2).
 4.4 Netlist simulation
 ----------------------
 
-Both checks of ``syn/gate_sim.sh`` passed on the small-build netlist of revision 8c69ccd, which
-holds the final RTL. Every control output was known in all 64 cycles after reset from X in
+Both checks of ``syn/gate_sim.sh`` passed on the small-build netlist of revision 0358537, whose RTL
+differs from the final only in comments. Every control output was known in all 64 cycles after reset from X in
 Icarus, and ``single_rw`` passed in Verilator on the same netlist. The checks ran as the first
 step of ``make pnr``, run with the same commands on a copy of that revision.

@@ -109,37 +109,40 @@ background and then calls `make lint`, `make elab`, `make test`, `make coverage`
 
 Each row of the following table gives one measured figure, the target of the requirements, the
 make target that measured it and the revision it was measured on. The figures of `make test` are
-those of the run of `.ci/run` on a clean clone of revision a4f61ca, whose RTL and tests are those
-of this revision but for the form of one record of `prd_quota_change`. Synthesis and layout rows name the revision whose RTL they hold.
+those of the run of `.ci/run` on a clean clone of revision 73e62f3, whose RTL and tests are those of
+this revision. Runs by hand used the simulation binary of `make test` built from the same revision.
+Synthesis and layout rows name the revision whose RTL they hold.
 
 | Figure | Value | Target | Make target | Revision |
 |---|---|---|---|---|
-| Data-bus utilization, random 64-byte reads from four domains | 0.857 and 0.868 | at least 0.70 | `make test`, `util_random4` seeds 1, 2 | a4f61ca |
-| Row hits across bank groups | 1.00 column command and 1.00 R beat per cycle | one column command and one R beat per cycle | `make test`, `throughput` | a4f61ca |
-| Other domains' bandwidth under a single-row hammer by single reads, threshold 64, 350 ns RFM, budget 16, equal weights | 0.893 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 1 | a4f61ca |
-| The same with a throttled burst attacker (multi-beat reads and writes) of weight 1 against 8 for each victim | 0.867 on seed 2, 0.903 on seed 302, 0.846 to 0.943 on nine further seeds, not met on seed 602 with 0.834 and on seed 702 with 0.846 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seeds 2, 302; seeds 102 to 1002 of the same run by hand | a4f61ca |
-| The same with the burst attacker at equal weights | not met with 0.802 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 3 | a4f61ca |
-| The same without a budget | 0.867 single reads, not met with 0.823 for bursts | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_nobudget` seeds 1, 2 | a4f61ca |
-| The attacker's requests spread over rows and banks instead | 0.921 single reads, 0.921 bursts at weight 1 against 8, 0.859 bursts at equal weights | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_spread` seeds 1 to 3 | a4f61ca |
-| The same with an attacker of weight 1 against 8 that keeps many bursts to one row outstanding (FIXED 64-byte and INCR 16-byte beats, reads and writes) | 0.899 and 0.883 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `attack_bursts` seeds 1, 2 | a4f61ca |
-| The same with the single-read hammer at equal weights while the attacker keeps eight writes to other rows of its bank queued | not met with 0.798 and 0.823 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `attack_writes` seeds 1, 2 | a4f61ca |
-| Share of two backlogged domains with weights 3:1 and a blocked write | 2.908 | 2.7 to 3.3 | `make test`, `shares_3to1` seeds 1, 2 | a4f61ca |
-| Worst wait of a row-miss reader with threshold 256 beside row-hit streams | 275 to 309 cycles | within its bound of 6533 unblocked cycles (Scheduler, section 7.2) | `make test`, `starve_rowhit` seeds 1 to 6 | a4f61ca |
-| Write bandwidth of a domain streaming writes at its write cap beside three random readers (reported only) | 0.027 to 0.029 of the bus, W stalled 75 to 79 cycles after its AW was taken | none | `make test`, `write_stream` seeds 1 to 6 | a4f61ca |
-| Worst write wait of that domain | 291 to 348 cycles | below its threshold of 1024, at most 512 in the test | `make test`, `write_stream` seeds 1 to 6 | a4f61ca |
-| First RFM after ALERT in demand mode, stop bound 34, per rank | 62 and 63 cycles | at most 63 cycles | `make test`, `maint_sb_bound` seeds 1, 2 | a4f61ca |
-| Periodic RFM cycles with and without an attacker, with quotas, and with an ALERT in periodic mode | identical | identical | `make test`, `prd_determinism` seeds 1, 2, `prd_quiet_act`, `quota_determinism` | a4f61ca |
-| A spy's ACT cycles while a victim activates the spy's bank 0, 1, 2 and 5 times per period | identical | identical | `make test`, `prd_noninterference` | a4f61ca |
-| Activations per (domain, bank) per interval, ACTs around the boundary included | exact | never above the budget | `make test`, `budget_word` seeds 1, 2, `budget_boundary`, `budget_edge_sweep`, `budget_edge_random` seeds 1, 2 | a4f61ca |
-| Full-size synthesis, worst slack at the slow corner before placement | +445.3 ps (`hz_axi_front`), every unit non-negative, `hz_sched` +486.5 ps | non-negative at 2857 ps | `make synth` | 8c69ccd (final RTL) |
-| Full-size synthesis, size | 755,932 cells, 50,020 flip-flops, 23 register-file macros | none | `make synth` | 8c69ccd (final RTL) |
-| Small build (`HZ_REDUCED`) placed whole with its clock tree, setup and hold at WC and BC with placement parasitics | WC setup +2.9 ps and hold +21.4 ps, BC setup +718.6 ps and hold +2.7 ps, 159,842 cells | no negative slack at 2857 ps | placement step of `make pnr` | 8c69ccd (final RTL) |
-| Small build netlist leaving reset from X, control outputs known, and `single_rw` on it | known in all 64 cycles checked, pass | every cycle, pass | netlist step of `make pnr` (`syn/gate_sim.sh`) | 8c69ccd (final RTL) |
-| Small build layout of `hz_refresh`: nets routed, router DRC, setup and hold at WC and BC | 4,918 of 4,918, 0, WC setup +359.0 ps and hold +27.5 ps, BC setup +1,351.5 ps and hold +4.1 ps | all routed, none, no negative slack | layout step of `make pnr` with `PNR_UNITS=hz_refresh` | 8c69ccd (final RTL) |
-| Small build layout of `hz_prac`, the same checks | 12,788 of 12,788, 0, WC setup +1,067.6 ps and hold +19.9 ps, BC setup +1,332.9 ps and hold +1.0 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_prac` | 8c69ccd (final RTL) |
+| Data-bus utilization, random 64-byte reads from four domains | 0.857 and 0.868 | at least 0.70 | `make test`, `util_random4` seeds 1, 2 | 73e62f3 |
+| Row hits across bank groups | 1.00 column command and 1.00 R beat per cycle | one column command and one R beat per cycle | `make test`, `throughput` | 73e62f3 |
+| Other domains' bandwidth under a single-row hammer by single reads, threshold 64, 350 ns RFM, budget 16, equal weights | 0.893 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 1 | 73e62f3 |
+| The same with a throttled burst attacker (multi-beat reads and writes) of weight 1 against 8 for each victim | 0.859 on seed 2, 0.909 on seed 302, 0.859 to 0.943 on eight further seeds, not met on seed 602 with 0.847 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seeds 2, 302; seeds 102 to 1002 of the same run (`+ATTACK=burst +VICTIM_WEIGHT=8`) by hand | 73e62f3 |
+| The same with the burst attacker at equal weights | not met with 0.827 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 3 | 73e62f3 |
+| The same without a budget | 0.867 single reads, not met with 0.827 for bursts | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_nobudget` seeds 1, 2 | 73e62f3 |
+| The attacker's requests spread over rows and banks instead | 0.921 single reads, 0.925 bursts at weight 1 against 8, 0.853 bursts at equal weights | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_spread` seeds 1 to 3 | 73e62f3 |
+| The same with an attacker of weight 1 against 8 that keeps many bursts to one row outstanding (FIXED 64-byte and INCR 16-byte beats, reads and writes) | 0.895 and 0.887 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `attack_bursts` seeds 1, 2 | 73e62f3 |
+| The same with the single-read hammer at equal weights while the attacker keeps eight writes to other rows of its bank queued | 0.927 to 0.938 on seeds 1 to 6 and 0.924 to 0.940 on seeds 7 to 16; with budget 16 for every domain, T_RFM 980 and 16 reads outstanding per victim, 0.936 to 0.949 on seeds 11 to 16 and 0.933 to 0.950 on seeds 21 to 40 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `attack_writes` seeds 1 to 6 and 11 to 16 (`+ATTACK_ALL_BUDGETS`); seeds 7 to 16 and 21 to 40 (`+ATTACK_ALL_BUDGETS`) of the same runs by hand | 73e62f3 |
+| The same with the attacker's eight writes to new rows of one, two, four or eight banks of the other rank instead | 0.888 and 0.865 at one and two banks, not met with 0.845 and 0.819 at four and eight banks; with victims of weight 8 against 1, 0.936 and 0.854 at four and eight banks, and 0.881 to 0.939 on eight further seeds | at least 0.85 of their bandwidth with the attacker idle | `make test`, `attack_writes_spread` seeds 1, 2, 4, 8, 104, 108; seeds 204 to 504 (four banks) and 208 to 508 (eight banks) with `+VICTIM_WEIGHT=8` by hand | 73e62f3 |
+| Share of two backlogged domains with weights 3:1 and a blocked write | 2.908 | 2.7 to 3.3 | `make test`, `shares_3to1` seeds 1, 2 | 73e62f3 |
+| Worst wait of a row-miss reader with threshold 256 beside row-hit streams | 275 to 309 cycles | within its bound of 6533 unblocked cycles (Scheduler, section 7.2) | `make test`, `starve_rowhit` seeds 1 to 6 | 73e62f3 |
+| Write bandwidth of a domain streaming writes at its write cap beside three random readers (reported only) | 0.027 to 0.029 of the bus, W stalled 73 to 80 cycles after its AW was taken | none | `make test`, `write_stream` seeds 1 to 6 | 73e62f3 |
+| Worst write wait of that domain | 285 to 380 cycles | below its threshold of 1024, at most 512 in the test | `make test`, `write_stream` seeds 1 to 6 | 73e62f3 |
+| Worst write wait of a domain at its write cap that writes new rows of banks held open by other domains' read hits | 358 cycles | below its threshold of 1024, at most 512 in the test | `make test`, `write_cap_rowhit` seeds 1, 2 | 73e62f3 |
+| First RFM after ALERT in demand mode, stop bound 34, per rank | 62 and 61 cycles | at most 63 cycles | `make test`, `maint_sb_bound` seeds 1, 2 | 73e62f3 |
+| Periodic RFM cycles with and without an attacker, with quotas, and with an ALERT in periodic mode | identical | identical | `make test`, `prd_determinism` seeds 1, 2, `prd_quiet_act`, `quota_determinism` | 73e62f3 |
+| A spy's ACT cycles while a victim activates the spy's bank 0, 1, 2 and 5 times per period | identical | identical | `make test`, `prd_noninterference` | 73e62f3 |
+| Activations per (domain, bank) per interval, ACTs around the boundary included | exact | never above the budget | `make test`, `budget_word` seeds 1, 2, `budget_boundary`, `budget_edge_sweep`, `budget_edge_random` seeds 1, 2 | 73e62f3 |
+| Full-size synthesis, worst slack at the slow corner before placement | +454.4 ps (`hz_axi_front`), every unit non-negative, `hz_sched` +529.6 ps | non-negative at 2857 ps | `make synth` | 0358537 (final RTL but for comments) |
+| Full-size synthesis, size | 760,190 cells, 50,090 flip-flops, 23 register-file macros | none | `make synth` | 0358537 (final RTL but for comments) |
+| Small build (`HZ_REDUCED`) placed whole with its clock tree, setup and hold at WC and BC with placement parasitics | WC setup +4.4 ps and hold +19.3 ps, BC setup +708.3 ps and hold +2.7 ps, 160,182 cells | no negative slack at 2857 ps | placement step of `make pnr` | 0358537 (final RTL but for comments) |
+| Small build netlist leaving reset from X, control outputs known, and `single_rw` on it | known in all 64 cycles checked, pass | every cycle, pass | netlist step of `make pnr` (`syn/gate_sim.sh`) | 0358537 (final RTL but for comments) |
+| Small build layout of `hz_refresh`: nets routed, router DRC, setup and hold at WC and BC | 4,918 of 4,918, 0, WC setup +359.0 ps and hold +27.5 ps, BC setup +1,351.5 ps and hold +4.1 ps | all routed, none, no negative slack | layout step of `make pnr` with `PNR_UNITS=hz_refresh` | 8c69ccd, unit RTL as final |
+| Small build layout of `hz_prac`, the same checks | 12,788 of 12,788, 0, WC setup +1,067.6 ps and hold +19.9 ps, BC setup +1,332.9 ps and hold +1.0 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_prac` | 8c69ccd, unit RTL as final |
 | Small build layout of `hz_csr`, the same checks | 28,387 of 28,387, 0, WC setup +696.2 ps and hold +26.5 ps, BC setup +1,363.3 ps and hold +5.5 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_csr` | 60230b6, unit RTL as final |
-| Small build layout of `hz_sched`, the same checks | 18,582 of 18,582, 0, WC setup +250.6 ps and hold +14.5 ps, BC setup +1,320.0 ps and hold +4.3 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_sched` | 8c69ccd (final RTL) |
-| Small build layout of `hz_req_queue`, the same checks | 35,875 of 35,875, 0, WC setup +907.8 ps and hold +55.7 ps, BC setup +1,363.7 ps and hold +4.0 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_req_queue` | 8c69ccd (final RTL) |
+| Small build layout of `hz_sched`, the same checks | 18,621 of 18,621, 0, WC setup +257.1 ps and hold +27.3 ps, BC setup +1,307.4 ps and hold +5.0 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_sched` | 0358537 (final RTL but for comments) |
+| Small build layout of `hz_req_queue`, the same checks | 35,875 of 35,875, 0, WC setup +907.8 ps and hold +55.7 ps, BC setup +1,363.7 ps and hold +4.0 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_req_queue` | 8c69ccd, unit RTL as final |
 | Small build layout of `hz_dfi_if`, the same checks | 10,530 of 10,530, 0, WC setup +1,155.0 ps and hold +19.0 ps, BC setup +1,362.3 ps and hold +0.3 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_dfi_if` | 87e1c12, unit RTL as final |
 | Small build layout of `hz_bank_timing`, the same checks, timed again with the current constraints | 17,792 of 17,792, 0, WC setup +830.3 ps and hold +65.6 ps, BC setup +1,583.0 ps and hold +6.1 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_bank_timing`, then `syn/signoff.tcl` | 586b792, unit RTL as final |
 | Small build layout of `hz_axi_front` | not met: not laid out on the final RTL, and the last run, on earlier RTL, stopped in global routing | as above | layout step of `make pnr` with `PNR_UNITS=hz_axi_front` | 12128a1 and dc2fd5f |
@@ -150,18 +153,18 @@ through `hz_axi_front` back into `hz_req_queue`, and hold between units are chec
 unit layouts take every port at a fixed budget of 600 ps, which does not add up on such paths, so
 they show routing, router DRC and the timing inside each unit, not the clock of the whole block.
 The synthesis and layout figures are those of Synthesis and timing, sections 2 and 4.3.
-`.ci/run` on a clean clone of revision a4f61ca took 24.6 minutes of wall time on an 8-core
-machine, with four layout runs beside it for the whole run. The CI aim is 30 minutes. The
-following table gives each stage as `.ci/run` printed it.
+`.ci/run` on a clean clone of revision 73e62f3 took 25.4 minutes of wall time on an 8-core machine,
+with one layout run beside it for most of the run. The CI aim is 30 minutes. The following table
+gives each stage as `.ci/run` printed it.
 
 | Stage | Wall time | Result |
 |---|---|---|
-| `make lint` | 34 s | pass, full size and small build |
-| `make elab` | 24 s | pass |
-| `make test` | 12.9 min | 651 passed, 0 failed, 2 known failures (the closing count of `scripts/summary.py`) |
-| `make coverage` | 9 s | 98.3 percent of lines (575 of 585) and 98.8 percent of branches (761 of 770) of `rtl/`, all 42 cover points hit (Coverage, section 4) |
-| `make mutants` | 9.1 min | 29 of the 30 planted faults killed, M27 survived and waived as equivalent (`dv/mutants/waivers.txt`) |
-| `make formal` (in the background from the start) | 24.6 min or less | 9 tasks and simulations passed, `sched:head` and `sched:wait3_cover` failed and are known issues |
+| `make lint` | 29 s | pass, full size and small build |
+| `make elab` | 25 s | pass |
+| `make test` | 11.6 min | 675 passed, 0 failed, 2 known failures (the closing count of `scripts/summary.py`) |
+| `make coverage` | 8 s | 99.0 percent of lines (585 of 591) and 98.8 percent of branches (765 of 774) of `rtl/`, all 42 cover points hit (Coverage, section 4) |
+| `make mutants` | 7.9 min | 29 of the 30 planted faults killed, M27 survived and waived as equivalent (`dv/mutants/waivers.txt`) |
+| `make formal` (in the background from the start) | 25.4 min or less | 9 tasks and simulations passed, `sched:head` and `sched:wait3_cover` failed and are known issues |
 
 ## Known issues
 
@@ -185,20 +188,24 @@ of the suite fails on.
   rest on that argument and on `a_starve_bound` in simulation, not on a proof.
 - The other domains keep less than the target of 0.85 of their unattacked bandwidth in the
   following hammer runs (Measured results). `attack_writes_spread` seeds 4 and 8 fail `make test`
-  and are listed in `dv/known_issues.txt`. The other runs print their figure and pass.
+  and are listed in `dv/known_issues.txt`. `hammer_budget` seed 3 and `hammer_nobudget` seed 2
+  print their figure without the target check, as runs that the specification only reports, and
+  `hammer_budget` seed 602 fails when run by hand.
 
   | Attacker | Kept | Run |
   |---|---|---|
-  | Single reads at equal weights, budget 16, with eight writes to new rows of four or eight banks of the other rank queued | 0.845 and 0.819 | `attack_writes_spread` seeds 4, 8 |
-  | Bursts, weight 1 against 8, budget 16 | 0.847 | `hammer_budget` seed 602, run by hand |
-  | Bursts, equal weights, budget 16 | 0.827 | `hammer_budget` seed 3 |
-  | Bursts, no budget | 0.827 | `hammer_nobudget` seed 2 |
+  | Single reads at equal weights, budget 16, with eight writes to new rows of four or eight banks of the other rank queued | 0.845 and 0.819 | `make test`, `attack_writes_spread` seeds 4, 8 |
+  | Bursts, weight 1 against 8, budget 16 | 0.847 | `hammer_budget` seed 602 with `+DRAM_ALERT_TH=64 +DRAM_TRFM_NS=350 +ATTACK=burst +VICTIM_WEIGHT=8`, outside `make test` |
+  | Bursts, equal weights, budget 16 | 0.827 | `make test`, `hammer_budget` seed 3 |
+  | Bursts, no budget | 0.827 | `make test`, `hammer_nobudget` seed 2 |
 
   Against the spread writes the other domains lose the attacker's own write data (0.013 and 0.028
   of the bus), one write-cap turn per trigger gap with its two turnarounds (1,589 and 1,282 idle
   cycles in direction switches in the window of 21,840), and four ALERT episodes. At equal weights
   the attacker's share is a quarter of the bus, and its writes and turns stay well inside it
-  (Scheduler, sections 5 and 6).
+  (Scheduler, sections 5 and 6). With victims of weight 8 against the attacker's 1, as the
+  specification runs the burst attacker, the debt spaces the turns further apart, and the same
+  attacker leaves them 0.854 to 0.939 on ten seeds (Measured results).
 
   The unattacked bandwidth of `attack_bursts` is lower than that of the other hammer runs (0.791
   of the bus against 0.83), because the cap of 8 row hits ahead of a waiting miss (Scheduler,
@@ -221,16 +228,15 @@ of the suite fails on.
   another domain has a free pair, a second one is dropped, and if the first one's pair is held
   later the request waits for another candidate or a released pair (Hazelton-DMC interface
   specification, section 3.5).
-- Layout of the final RTL is shown for `hz_refresh`, `hz_prac`, `hz_sched`, `hz_req_queue` and
-  `hz_csr`, and `hz_dfi_if` and `hz_bank_timing` keep their layouts of unchanged RTL (Synthesis
-  and timing, section 4.3). The detailed routing of `hz_req_queue` needs about 10 GB, so beside
-  three other layouts its first run was killed by the kernel's out-of-memory handler. `hz_axi_front`
-  has no layout: its 2,600 macro input
-  pins need 25 to 45 ps of added delay each for the macros' 50 ps hold and the 50 ps clock
+- Layout of the final RTL is shown for `hz_refresh`, `hz_prac`, `hz_req_queue` and `hz_csr`, and
+  of the final RTL but for comments for `hz_sched`, and `hz_dfi_if` and `hz_bank_timing` keep
+  their layouts of unchanged RTL (Synthesis and timing, section 4.3). The detailed routing of
+  `hz_req_queue` needs about 10 GB, so beside three other layouts its first run was killed by the
+  kernel's out-of-memory handler. `hz_axi_front` has no layout: its 2,600 macro input pins need 25 to 45 ps of added delay each for the macros' 50 ps hold and the 50 ps clock
   uncertainty, and the last run, on earlier RTL, repaired hold with the platform's hold buffer
   `HB4xp67` but stopped in global routing, congested beside the read data buffer macros
   (Synthesis and timing, section 4.2). `hz_dfi_if` ends with +0.3 ps of hold at BC and `hz_prac`
-  with +1.0 ps, and the placed whole build with +2.9 ps of setup at WC.
+  with +1.0 ps, and the placed whole build with +4.4 ps of setup at WC.
 - The per-rank ALERT check of the DRAM model takes the first refresh unit of a rank after the
   episode start as forced, because the command bus does not show whether the controller held a
   forced claim (tb_dram DDR5 subchannel model, section 4.3).
