@@ -106,8 +106,8 @@ Rule                     Checked condition
 ``refresh mode``         REFsb in all-bank mode, or REFab in same-bank mode
 ``ALERT RFM``            the first RFMab after ``ALERT_n`` falls is in cycle ``fall + 63`` or earlier
 ``ALERT RFM rank``       the first RFMab of each rank after ``ALERT_n`` falls is in cycle
-                         ``fall + 63`` or earlier, or by the later limit of a REFab in progress
-                         or of a forced refresh unit of the rank (4.3)
+                         ``fall + 63`` or earlier, or by the later limit of a REFab or RFMab in
+                         progress or of a forced refresh unit of the rank (4.3)
 ``tABO_ACT``             no ACT after cycle ``fall + 63`` until ``ALERT_n`` is released
 ======================== ===========================================================================
 
@@ -170,11 +170,13 @@ quiet time.
 
 The same bound is checked for each rank, because the controller sends RFMab to both ranks in
 every episode. A rank's first RFMab after the fall f is due in cycle f + 63. The controller starts
-the episode in cycle a = f + 3, and two kinds of refresh of the rank move the limit, as in
-Refresh, RFM and ALERT Back-Off, sections 2 and 3.2:
+the episode in cycle a = f + 3, and two kinds of refresh and an RFMab of the rank move the limit,
+as in Refresh, RFM and ALERT Back-Off, sections 2 and 3.2:
 
 * A REFab on the bus at or before a + 2, which is in progress when the episode starts, moves it
   to E + 1. E is the REFab cycle plus tRFC1 in whole cycles.
+* The last RFMab on the bus at or before a + 2 moves it to E + 1, where E is the RFMab cycle plus
+  tRFM in whole cycles.
 * A refresh on the bus after a + 2 moves it to E + ceil(tRP / 8) + 2, where E is taken after the
   last REF of the unit (tRFC1 for a REFab, tRFCsb for a REFsb). A refresh job whose REF is decided
   at or after a is abandoned for the RFM unless the rank holds a forced claim, and a rank that
@@ -187,7 +189,7 @@ A REFsb on the bus at or before a + 2 moves nothing by itself, because the RFM a
 within fall + 63. It counts only as the start of a unit that continues after a + 2.
 
 A REFab in progress and a forced claim exclude each other between the ranks, so for one fall only
-one rank can be extended. When both ranks have a refresh that would move the limit, only the rank
+one rank can be extended by a refresh. When both ranks have a refresh that would move the limit, only the rank
 whose refresh was on the bus first is extended, and the other rank keeps fall + 63.
 
 The bus alone cannot show whether the unit after a + 2 was forced. A claim depends on the
@@ -273,6 +275,9 @@ Test                        Expected result
 ``alert_rank_refab``        REFab on rank 1 three cycles before the fall, its RFMab one cycle after
                             tRFC1 ends, no violation
 ``alert_rank_refab_late``   as above one cycle later, one ``ALERT RFM rank`` violation
+``alert_rank_rfm``          RFMab on rank 1 three cycles before the fall, its next RFMab one cycle
+                            after tRFM ends, no violation
+``alert_rank_rfm_late``     as above one cycle later, one ``ALERT RFM rank`` violation
 ``alert_rank_forced``       REFab on rank 1 in cycle ``fall + 6``, its RFMab tRFC1, tRP and two cycles
                             later, no violation
 ``alert_rank_forced_late``  as above one cycle later, one ``ALERT RFM rank`` violation

@@ -282,7 +282,7 @@ Test list               Runs  Result
 ``tests_iso.list``      5     All pass
 ``tests_limits.list``   14    All pass
 ``tests_maint.list``    26    All pass
-``tests_mix.list``      14    All pass
+``tests_mix.list``      15    All pass
 ``tests_order.list``    25    ``attack_writes_spread`` seeds 4 and 8 fail as listed in
                               ``dv/known_issues.txt``, the others pass
 ``tests_perf.list``     43    All pass
@@ -383,11 +383,15 @@ Test                 Seed    Result  Run
                                      at a switch to periodic mode, 175 ACTs judged
 ``mix_modes``        3       pass    4 mode switches, 5 periodic holds, 2 of them in force at a
                                      switch to demand mode, 86 ACTs judged
+``mix_modes``        32      pass    8 mode switches, 2 periodic holds, 1 of them in force at a
+                                     switch to demand mode, 213 ACTs judged, an ALERT that falls
+                                     inside the tRFM of an RFMab of rank 0 (tb_dram DDR5
+                                     subchannel model, section 4.3)
 ``mix_weight_zero``  1 to 3  pass    no assertion, every request completed
 ===================  ======  ======  ===============================================================
 
-In each of the four holds of ``mix_modes`` that became demand episodes an RFMab was inside its
-tRFM at the switch, so the 63-cycle check was exempt, and the first RFMab followed the switch after
-57, 18, 9 and 9 cycles. The test names the switch to the model of section 8.3 and compares STALL,
+In each of the four holds of ``mix_modes`` seeds 1 to 3 that became demand episodes an RFMab was
+inside its tRFM at the switch, so the 63-cycle check was exempt, and the first RFMab followed the
+switch after 57, 18, 9 and 9 cycles. The test names the switch to the model of section 8.3 and compares STALL,
 but not RFM and PRD_RFM (section 8.4).
 

@@ -68,7 +68,7 @@ class tb_dram_core;
     timing.command(c);
     refresh.command(c);
     if (c.cmd == CMD_ACT) prac.activate(c);
-    if (c.cmd == CMD_RFMAB) prac.refresh_management(c);
+    if (c.cmd == CMD_RFMAB) prac.refresh_management(c, timing.t_rfm);
     if (c.cmd == CMD_REFAB) prac.refresh(c, timing.t_rfc1, timing.t_rp);
     if (c.cmd == CMD_REFSB) prac.refresh(c, timing.t_rfcsb, timing.t_rp);
     if (is_col_cmd(c.cmd)) phy.column(c);

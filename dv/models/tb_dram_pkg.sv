@@ -15,6 +15,7 @@ package tb_dram_pkg;
   localparam int ALERT_DETECT = 3;  // fall of ALERT_n to the controller's episode start
   localparam int REFAB_EXEMPT = 1;  // REFab in progress, tRFC1 end to the first RFMab
   localparam int FORCED_EXEMPT = 2;  // forced unit, tRFC and tRP end to the first RFMab
+  localparam int RFM_EXEMPT = 1;  // RFMab in progress, tRFM end to the first RFMab
   localparam int CA_HISTORY_NCK = 16;
   localparam int DQ_HISTORY_NCK = 128;
   localparam int PRINT_LIMIT = 1000;

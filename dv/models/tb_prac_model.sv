@@ -49,6 +49,8 @@ class tb_prac_model;
   longint      rank_fall      [  NUM_RANKS];
   longint      refab_cycle    [  NUM_RANKS];
   longint      refab_end      [  NUM_RANKS];
+  longint      rfm_cycle      [  NUM_RANKS];
+  longint      rfm_end        [  NUM_RANKS];
   longint      forced_end     [  NUM_RANKS];
   longint      forced_first   [  NUM_RANKS];
   int          forced_next    [  NUM_RANKS];
@@ -91,6 +93,8 @@ class tb_prac_model;
       rank_fall[r]      = 0;
       refab_cycle[r]    = -1;
       refab_end[r]      = -1;
+      rfm_cycle[r]      = -1;
+      rfm_end[r]        = -1;
       forced_end[r]     = -1;
       forced_first[r]   = -1;
       forced_next[r]    = UNIT_NONE;
@@ -164,7 +168,7 @@ class tb_prac_model;
   // ===========================================================================
   // RFMab
   // ===========================================================================
-  function void refresh_management(dram_cmd_t c);
+  function void refresh_management(dram_cmd_t c, int t_rfm);
     rfm_cycles.push_back(c.cycle);
     rfm_ranks.push_back(c.rank);
 
@@ -196,6 +200,10 @@ class tb_prac_model;
         end
       end
     end
+
+    // Recorded after the check, so that it moves only the bounds of later falls
+    rfm_cycle[c.rank] = c.cycle;
+    rfm_end[c.rank]   = c.cycle + (t_rfm + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE;
 
     if (asserted[c.rank] && !release_wait[c.rank]) begin
       rfm_received[c.rank]++;
@@ -291,7 +299,8 @@ class tb_prac_model;
   endfunction
 
   // A refresh in progress and a forced claim exclude each other between the
-  // ranks, so for one fall only the rank whose refresh came first is extended
+  // ranks, so for one fall only the rank whose refresh came first is extended.
+  // An RFMab in progress at the episode start extends its own rank.
   function longint rank_deadline(int rank);
     longint limit;
     longint from;
@@ -302,6 +311,10 @@ class tb_prac_model;
     if (from >= 0 && rank_fall[other] == rank_fall[rank]) begin
       void'(refresh_limit(other, other_from));
       if (other_from >= 0 && other_from < from) limit = rank_fall[rank] + ABO_WINDOW;
+    end
+    if (rfm_cycle[rank] >= 0 && rfm_cycle[rank] <= rank_fall[rank] + ALERT_DETECT + 2 &&
+        rfm_end[rank] + RFM_EXEMPT > limit) begin
+      limit = rfm_end[rank] + RFM_EXEMPT;
     end
     return limit;
   endfunction

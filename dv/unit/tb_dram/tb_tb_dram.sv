@@ -1034,12 +1034,13 @@ module tb_tb_dram;
     if (u_dram.rfm_count() != 4) fail("RFM count differs");
   endtask
 
-  // First RFMab of each rank: 63 cycles, one cycle after a REFab in progress at the episode
-  // start, or tRP and two cycles after the forced unit that follows it
+  // First RFMab of each rank: 63 cycles, one cycle after a REFab or an RFMab in progress at
+  // the episode start, or tRP and two cycles after the forced unit that follows it
   task automatic alert_rank_test(string name);
     localparam int REFAB_CYCLES = 104;  // 826 nCK
     localparam int REFSB_CYCLES = 46;  // 364 nCK
     localparam int TRP_CYCLES = 6;  // 45 nCK
+    localparam int RFM_CYCLES = 123;  // 980 nCK
     longint fall;
     longint ref_cycle;
     longint last_ref;
@@ -1051,6 +1052,7 @@ module tb_tb_dram;
     ref_cycle = cycle;
     if (name.substr(0, 15) == "alert_rank_refab" || name == "alert_rank_both") maint(CMD_REFAB, 1);
     if (name.substr(0, 12) == "alert_rank_sb") maint(CMD_REFSB, 1, 1);
+    if (name.substr(0, 13) == "alert_rank_rfm") maint(CMD_RFMAB, 1);
     at(2);
     act(0, 2, 1, 40);
     at(4);
@@ -1115,6 +1117,7 @@ module tb_tb_dram;
         at(ABO_WINDOW + late);
       end
       "alert_rank_refab", "alert_rank_refab_late": at(REFAB_CYCLES + REFAB_EXEMPT + late);
+      "alert_rank_rfm", "alert_rank_rfm_late": at(RFM_CYCLES + RFM_EXEMPT + late);
       "alert_rank_both": ;
       "alert_rank_forced", "alert_rank_forced_late", "alert_rank_two_refab": begin
         at(REFAB_CYCLES + TRP_CYCLES + FORCED_EXEMPT + (name == "alert_rank_forced_late"));
