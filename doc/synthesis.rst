@@ -331,7 +331,7 @@ count of the check in section 4 requires.
 ------------------
 
 The runs were made with the flow commands of ``syn/run_pnr.sh`` on a copy of the named revision,
-with two or three threads each, four or five runs at a time beside ``.ci/run`` on the machine's
+with two or three threads each, up to five runs at a time beside ``.ci/run`` on the machine's
 eight cores and 23 GB.
 
 The placement step on the whole small build of revision 0358537, whose RTL differs from the final
