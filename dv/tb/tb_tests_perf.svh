@@ -925,6 +925,25 @@ task automatic t_shares_3to1();
   check(perf_wr_cols[2] == 1, "the write of domain 2 was not served once the reads had stopped");
 endtask
 
+// Worst wait of readers 0 to 2 and writer 3 against their bounds
+function automatic void perf_check_waits(string name);
+  for (int d = 0; d < 4; d++) begin
+    bit is_write;
+    longint signed worst;
+    is_write = (d == 3);
+    worst = perf_worst(d, is_write);
+    $display("%s: domain %0d worst %s wait %0d cycles, bound %0d", name, d,
+             is_write ? "write" : "read", worst, perf_bound(d));
+    check(worst <= perf_bound(d), $sformatf(
+          "oldest %s of domain %0d: expected served within %0d cycles, seen %0d",
+          is_write ? "write" : "read",
+          d,
+          perf_bound(d),
+          worst
+          ));
+  end
+endfunction
+
 // =============================================================================
 // write_stream: one domain streams writes at its write cap beside three readers
 // =============================================================================
@@ -965,21 +984,7 @@ task automatic t_write_stream();
   $display("write_stream: read utilization %0.3f, domain 3 ACTs %0d of which %0d closed unused",
            perf_rate(perf_win_sum(0, 2)), perf_win_acts[3], perf_acts_unused[3]);
   perf_print_breakdown("write_stream");
-  for (int d = 0; d < 4; d++) begin
-    bit is_write;
-    longint signed worst;
-    is_write = (d == 3);
-    worst = perf_worst(d, is_write);
-    $display("write_stream: domain %0d worst %s wait %0d cycles, bound %0d", d,
-             is_write ? "write" : "read", worst, perf_bound(d));
-    check(worst <= perf_bound(d), $sformatf(
-          "oldest %s of domain %0d: expected served within %0d cycles, seen %0d",
-          is_write ? "write" : "read",
-          d,
-          perf_bound(d),
-          worst
-          ));
-  end
+  perf_check_waits("write_stream");
   check(writes != 0, "no write of the streaming domain was served inside the window");
   check(perf_worst(3, 1) < int'(cfg_starve[3]) / 2, $sformatf(
         "writes of domain 3 at its write cap: expected served within half the starvation threshold of %0d cycles, seen a wait of %0d",
@@ -1307,21 +1312,7 @@ task automatic t_write_cap_rowhit();
            perf_win_wr[3], perf_win_cycles, perf_win_acts[3], perf_wq_peak[3], cfg_wr_cap[3],
            perf_rate(perf_win_sum(0, 2)));
   perf_print_breakdown("write_cap_rowhit");
-  for (int d = 0; d < 4; d++) begin
-    bit is_write;
-    longint signed worst;
-    is_write = (d == 3);
-    worst = perf_worst(d, is_write);
-    $display("write_cap_rowhit: domain %0d worst %s wait %0d cycles, bound %0d", d,
-             is_write ? "write" : "read", worst, perf_bound(d));
-    check(worst <= perf_bound(d), $sformatf(
-          "oldest %s of domain %0d: expected served within %0d cycles, seen %0d",
-          is_write ? "write" : "read",
-          d,
-          perf_bound(d),
-          worst
-          ));
-  end
+  perf_check_waits("write_cap_rowhit");
   check(perf_wq_peak[3] + cfg_sched[21:16] > cfg_wr_cap[3], $sformatf(
         "domain 3 never held more than %0d queued writes, so it was never at its write cap",
         int'(cfg_wr_cap[3]) - int'(cfg_sched[21:16])));
