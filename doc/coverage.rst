@@ -107,7 +107,7 @@ first.
 4 Results
 =========
 
-The figures below come from ``make test`` and ``make coverage`` of revision 8c301e9, run by
+The figures below come from ``make test`` and ``make coverage`` of revision eef0f33, run by
 ``.ci/run`` on a clean clone on an 8-core machine. The run contains every unit and top-level test
 of the suite (680 runs). The unit tests of ``hz_bank_timing`` run without coverage (section 1), and
 so do the top-level tests of the small build, whose RTL is the same. The following table gives the

@@ -224,22 +224,22 @@ from reset.
 ==========================  =======================  ================  =========  ========  ========
 Task                        Properties               Engine            Depth      Result    Time (s)
 ==========================  =======================  ================  =========  ========  ========
-``sched:head_charge``       S6, default harness      abc scorr, bmc3   30         pass      250
-``sched:wait3``             S4, 2 R 1 W, bound 56    abc scorr, bmc3   64         pass      426
-``alert_rfm:cover``         reachability             smtbmc yices      40         pass      126
-``sched:wait3_cover``       a wait of 55 cycles      abc scorr, bmc3   64         not       1061
+``sched:head_charge``       S6, default harness      abc scorr, bmc3   30         pass      332
+``sched:wait3``             S4, 2 R 1 W, bound 56    abc scorr, bmc3   64         pass      554
+``alert_rfm:cover``         reachability             smtbmc yices      40         pass      179
+``sched:wait3_cover``       a wait of 55 cycles      abc scorr, bmc3   64         not       1289
                                                                                   reached
-``alert_rfm:bmc_free``      F1, F2, F3, B free       abc scorr, bmc3   40         pass      82
-``sched:wait``              S4, 1 R 1 W, bound 38    abc scorr, pdr    unbounded  pass      288
-``sched:prove``             S1, S2, S3               abc scorr, pdr    unbounded  pass      54
-``sched:head``              S5, default harness      abc scorr, bmc3   step 27    fail      146
-``sched:wait_reach``        S4, 1 R 1 W, bound 20    abc scorr, pdr    step 57    fail as   20
+``alert_rfm:bmc_free``      F1, F2, F3, B free       abc scorr, bmc3   40         pass      109
+``sched:wait``              S4, 1 R 1 W, bound 38    abc scorr, pdr    unbounded  pass      393
+``sched:prove``             S1, S2, S3               abc scorr, pdr    unbounded  pass      45
+``sched:head``              S5, default harness      abc scorr, bmc3   step 27    fail      243
+``sched:wait_reach``        S4, 1 R 1 W, bound 20    abc scorr, pdr    step 53    fail as   63
                                                                                   expected
 ==========================  =======================  ================  =========  ========  ========
 
-Every row is from the run of ``.ci/run`` on a clean clone of revision 8c301e9, with three jobs
+Every row is from the run of ``.ci/run`` on a clean clone of revision eef0f33, with three jobs
 beside the other CI stages on an 8-core machine. The harness simulations of section 5 passed in
-the same run (``alert_rfm`` 60 s, ``sched`` 142 s). The scheduler harness ties
+the same run (``alert_rfm`` 85 s, ``sched`` 174 s). The scheduler harness ties
 the timing input of ``a_starve_bound`` to the reset timing set.
 
 The bank list of the scheduler harness is built from the field widths of ``hz_pkg`` in this
@@ -369,9 +369,9 @@ cap of the scheduler.
 =====================  ========  =====  ================  =========  ==================  ========
 Task                   Entries   Bound  Engine            Depth      Result              Time (s)
 =====================  ========  =====  ================  =========  ==================  ========
-``sched:wait``         1 R, 1 W  38     abc scorr, pdr    unbounded  pass                288
-``sched:wait3``        2 R, 1 W  56     abc scorr, bmc3   64         pass                426
-``sched:wait3_cover``  2 R, 1 W  55     abc scorr, bmc3   64         not reached         1061
+``sched:wait``         1 R, 1 W  38     abc scorr, pdr    unbounded  pass                393
+``sched:wait3``        2 R, 1 W  56     abc scorr, bmc3   64         pass                554
+``sched:wait3_cover``  2 R, 1 W  55     abc scorr, bmc3   64         not reached         1289
 ``sched:wait_pdr``     3 R, 2 W  82     abc scorr, pdr    unbounded  not decided         2430
 =====================  ========  =====  ================  =========  ==================  ========
 
@@ -386,7 +386,7 @@ from an earlier stretch, is not checked.
 ``sched:wait3_cover`` looks for an entry that has waited 55 cooperative cycles without its grant,
 one short of the bound of 56, within the same 64 cycles (``WAIT_REACH`` set, ``WAIT_CHECK`` clear).
 The harness asserts that no entry does, and the task expects the assertion to fail, so that its
-counterexample is the trace of the cover. ``abc bmc3`` found none within the depth (750 s of
+counterexample is the trace of the cover. ``abc bmc3`` found none within the depth (932 s of
 process time), so the bound of 56 cycles is not reached there and the task fails. The cover task stays in
 ``make formal`` as a failing check and is listed in ``dv/known_issues.txt``, so it is reported as
 KNOWN and does not fail the run. An earlier form of the task, a cover with smtbmc and yices, was

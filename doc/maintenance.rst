@@ -496,7 +496,7 @@ throttled in the new interval.
 
 The recommended budget is 16 activations per bank per interval. With it, a domain that hammers one
 row with single reads at threshold 64 and 350 ns RFM service leaves the other three domains 0.893
-of their unattacked bandwidth (``make test``, ``hammer_budget`` seed 1, revision 8c301e9). An
+of their unattacked bandwidth (``make test``, ``hammer_budget`` seed 1, revision eef0f33). An
 attacker that sends multi-beat read and write bursts leaves them 0.859 and 0.909 when each victim
 has weight 8 against the attacker's 1 (seeds 2 and 302), and 0.827 at equal weights (seed 3),
 which is below the 0.85 target. The weight-8 run on nine further seeds (102 to 1002 without 302),
@@ -851,7 +851,7 @@ tRFC1, tRFCsb, tRREFD (REFsb to REFsb and to ACT) and tRFM. The traffic stub of
 fourth cycle after it is on the bus, as the scheduler does. Every run also
 carries the assertions of the units, ``a_rank_alert_bound`` included. The
 results below were taken with seeds 1 and 2 (``make unit-hz_refresh``, ``make
-unit-hz_prac``) in ``make test`` of revision 8c301e9, all passing. The testbench of
+unit-hz_prac``) in ``make test`` of revision eef0f33, all passing. The testbench of
 ``hz_prac`` does not contain ``hz_refresh``.
 
 =========================  ===================================================================

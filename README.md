@@ -109,32 +109,34 @@ background and then calls `make lint`, `make elab`, `make test`, `make coverage`
 
 Each row of the following table gives one measured figure, the target of the requirements, the
 make target that measured it and the revision it was measured on. The figures of `make test` are
-those of the run of `.ci/run` on a clean clone of revision 8c301e9, whose RTL and tests are those of
+those of the run of `.ci/run` on a clean clone of revision eef0f33, whose RTL and tests are those of
 this revision. Runs by hand used the simulation binary of `make test`, built without coverage, of
-revision d92b72b, whose RTL and performance tests are those of this revision.
+revision d92b72b, whose RTL and test code are those of this revision but for the per-rank ALERT
+check of the DRAM model and the shared wait check of `write_stream`, neither of which those runs
+failed on.
 Synthesis and layout rows name the revision whose RTL they hold.
 
 | Figure | Value | Target | Make target | Revision |
 |---|---|---|---|---|
-| Data-bus utilization, random 64-byte reads from four domains | 0.857 and 0.868 | at least 0.70 | `make test`, `util_random4` seeds 1, 2 | 8c301e9 |
-| Row hits across bank groups | 1.00 column command and 1.00 R beat per cycle | one column command and one R beat per cycle | `make test`, `throughput` | 8c301e9 |
-| Other domains' bandwidth under a single-row hammer by single reads, threshold 64, 350 ns RFM, budget 16, equal weights | 0.893 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 1 | 8c301e9 |
-| The same with a throttled burst attacker (multi-beat reads and writes) of weight 1 against 8 for each victim | 0.859 on seed 2, 0.909 on seed 302, 0.859 to 0.943 on eight further seeds, not met on seed 602 with 0.847 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seeds 2, 302; seeds 102 to 1002 of the same run (`+ATTACK=burst +VICTIM_WEIGHT=8`) by hand | 8c301e9 |
-| The same with the burst attacker at equal weights | not met with 0.827 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 3 | 8c301e9 |
-| The same without a budget | 0.867 single reads, not met with 0.827 for bursts | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_nobudget` seeds 1, 2 | 8c301e9 |
-| The attacker's requests spread over rows and banks instead | 0.921 single reads, 0.925 bursts at weight 1 against 8, 0.853 bursts at equal weights | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_spread` seeds 1 to 3 | 8c301e9 |
-| The same with an attacker of weight 1 against 8 that keeps many bursts to one row outstanding (FIXED 64-byte and INCR 16-byte beats, reads and writes) | 0.895 and 0.887 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `attack_bursts` seeds 1, 2 | 8c301e9 |
-| The same with the single-read hammer at equal weights while the attacker keeps eight writes to other rows of its bank queued | 0.927 to 0.938 on seeds 1 to 6 and 0.924 to 0.940 on seeds 7 to 16; with budget 16 for every domain, T_RFM 980 and 16 reads outstanding per victim, 0.936 to 0.949 on seeds 11 to 16 and 0.933 to 0.950 on seeds 21 to 40 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `attack_writes` seeds 1 to 6 and 11 to 16 (`+ATTACK_ALL_BUDGETS`); seeds 7 to 16 and 21 to 40 (`+ATTACK_ALL_BUDGETS`) of the same runs by hand | 8c301e9 |
-| The same with the attacker's eight writes to new rows of one, two, four or eight banks of the other rank instead | 0.888 and 0.865 at one and two banks, not met with 0.845 and 0.819 at four and eight banks; with victims of weight 8 against 1, 0.936 and 0.854 at four and eight banks, and 0.881 to 0.939 on eight further seeds | at least 0.85 of their bandwidth with the attacker idle | `make test`, `attack_writes_spread` seeds 1, 2, 4, 8, 104, 108; seeds 204 to 504 (four banks) and 208 to 508 (eight banks) with `+VICTIM_WEIGHT=8` by hand | 8c301e9 |
-| Share of two backlogged domains with weights 3:1 and a blocked write | 2.908 | 2.7 to 3.3 | `make test`, `shares_3to1` seeds 1, 2 | 8c301e9 |
-| Worst wait of a row-miss reader with threshold 256 beside row-hit streams | 275 to 309 cycles | within its bound of 6533 unblocked cycles (Scheduler, section 7.2) | `make test`, `starve_rowhit` seeds 1 to 6 | 8c301e9 |
-| Write bandwidth of a domain streaming writes at its write cap beside three random readers (reported only) | 0.027 to 0.029 of the bus, W stalled 73 to 80 cycles after its AW was taken | none | `make test`, `write_stream` seeds 1 to 6 | 8c301e9 |
-| Worst write wait of that domain | 285 to 380 cycles | below its threshold of 1024, at most 512 in the test | `make test`, `write_stream` seeds 1 to 6 | 8c301e9 |
-| Worst write wait of a domain at its write cap that writes new rows of banks held open by other domains' read hits | 358 cycles | below its threshold of 1024, at most 512 in the test | `make test`, `write_cap_rowhit` seeds 1, 2 | 8c301e9 |
-| First RFM after ALERT in demand mode, stop bound 34, per rank | 62 and 61 cycles | at most 63 cycles | `make test`, `maint_sb_bound` seeds 1, 2 | 8c301e9 |
-| Periodic RFM cycles with and without an attacker, with quotas, and with an ALERT in periodic mode | identical | identical | `make test`, `prd_determinism` seeds 1, 2, `prd_quiet_act`, `quota_determinism` | 8c301e9 |
-| A spy's ACT cycles while a victim activates the spy's bank 0, 1, 2 and 5 times per period | identical | identical | `make test`, `prd_noninterference` | 8c301e9 |
-| Activations per (domain, bank) per interval, ACTs around the boundary included | exact | never above the budget | `make test`, `budget_word` seeds 1, 2, `budget_boundary`, `budget_edge_sweep`, `budget_edge_random` seeds 1, 2 | 8c301e9 |
+| Data-bus utilization, random 64-byte reads from four domains | 0.857 and 0.868 | at least 0.70 | `make test`, `util_random4` seeds 1, 2 | eef0f33 |
+| Row hits across bank groups | 1.00 column command and 1.00 R beat per cycle | one column command and one R beat per cycle | `make test`, `throughput` | eef0f33 |
+| Other domains' bandwidth under a single-row hammer by single reads, threshold 64, 350 ns RFM, budget 16, equal weights | 0.893 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 1 | eef0f33 |
+| The same with a throttled burst attacker (multi-beat reads and writes) of weight 1 against 8 for each victim | 0.859 on seed 2, 0.909 on seed 302, 0.859 to 0.943 on eight further seeds, not met on seed 602 with 0.847 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seeds 2, 302; seeds 102 to 1002 of the same run (`+ATTACK=burst +VICTIM_WEIGHT=8`) by hand | eef0f33 |
+| The same with the burst attacker at equal weights | not met with 0.827 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 3 | eef0f33 |
+| The same without a budget | 0.867 single reads, not met with 0.827 for bursts | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_nobudget` seeds 1, 2 | eef0f33 |
+| The attacker's requests spread over rows and banks instead | 0.921 single reads, 0.925 bursts at weight 1 against 8, 0.853 bursts at equal weights | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_spread` seeds 1 to 3 | eef0f33 |
+| The same with an attacker of weight 1 against 8 that keeps many bursts to one row outstanding (FIXED 64-byte and INCR 16-byte beats, reads and writes) | 0.895 and 0.887 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `attack_bursts` seeds 1, 2 | eef0f33 |
+| The same with the single-read hammer at equal weights while the attacker keeps eight writes to other rows of its bank queued | 0.927 to 0.938 on seeds 1 to 6 and 0.924 to 0.940 on seeds 7 to 16; with budget 16 for every domain, T_RFM 980 and 16 reads outstanding per victim, 0.936 to 0.949 on seeds 11 to 16 and 0.933 to 0.950 on seeds 21 to 40 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `attack_writes` seeds 1 to 6 and 11 to 16 (`+ATTACK_ALL_BUDGETS`); seeds 7 to 16 and 21 to 40 (`+ATTACK_ALL_BUDGETS`) of the same runs by hand | eef0f33 |
+| The same with the attacker's eight writes to new rows of one, two, four or eight banks of the other rank instead | 0.888 and 0.865 at one and two banks, not met with 0.845 and 0.819 at four and eight banks; with victims of weight 8 against 1, 0.936 and 0.854 at four and eight banks, and 0.881 to 0.939 on eight further seeds | at least 0.85 of their bandwidth with the attacker idle | `make test`, `attack_writes_spread` seeds 1, 2, 4, 8, 104, 108; seeds 204 to 504 (four banks) and 208 to 508 (eight banks) with `+VICTIM_WEIGHT=8` by hand | eef0f33 |
+| Share of two backlogged domains with weights 3:1 and a blocked write | 2.908 | 2.7 to 3.3 | `make test`, `shares_3to1` seeds 1, 2 | eef0f33 |
+| Worst wait of a row-miss reader with threshold 256 beside row-hit streams | 275 to 309 cycles | within its bound of 6533 unblocked cycles (Scheduler, section 7.2) | `make test`, `starve_rowhit` seeds 1 to 6 | eef0f33 |
+| Write bandwidth of a domain streaming writes at its write cap beside three random readers (reported only) | 0.027 to 0.029 of the bus, W stalled 73 to 80 cycles after its AW was taken | none | `make test`, `write_stream` seeds 1 to 6 | eef0f33 |
+| Worst write wait of that domain | 285 to 380 cycles | below its threshold of 1024, at most 512 in the test | `make test`, `write_stream` seeds 1 to 6 | eef0f33 |
+| Worst write wait of a domain at its write cap that writes new rows of banks held open by other domains' read hits | 358 cycles | below its threshold of 1024, at most 512 in the test | `make test`, `write_cap_rowhit` seeds 1, 2 | eef0f33 |
+| First RFM after ALERT in demand mode, stop bound 34, per rank | 62 and 61 cycles | at most 63 cycles | `make test`, `maint_sb_bound` seeds 1, 2 | eef0f33 |
+| Periodic RFM cycles with and without an attacker, with quotas, and with an ALERT in periodic mode | identical | identical | `make test`, `prd_determinism` seeds 1, 2, `prd_quiet_act`, `quota_determinism` | eef0f33 |
+| A spy's ACT cycles while a victim activates the spy's bank 0, 1, 2 and 5 times per period | identical | identical | `make test`, `prd_noninterference` | eef0f33 |
+| Activations per (domain, bank) per interval, ACTs around the boundary included | exact | never above the budget | `make test`, `budget_word` seeds 1, 2, `budget_boundary`, `budget_edge_sweep`, `budget_edge_random` seeds 1, 2 | eef0f33 |
 | Full-size synthesis, worst slack at the slow corner before placement | +454.4 ps (`hz_axi_front`), every unit non-negative, `hz_sched` +529.6 ps | non-negative at 2857 ps | `make synth` | 0358537 (final RTL but for comments) |
 | Full-size synthesis, size | 760,190 cells, 50,090 flip-flops, 23 register-file macros | none | `make synth` | 0358537 (final RTL but for comments) |
 | Small build (`HZ_REDUCED`) placed whole with its clock tree, setup and hold at WC and BC with placement parasitics | WC setup +4.4 ps and hold +19.3 ps, BC setup +708.3 ps and hold +2.7 ps, 160,182 cells | no negative slack at 2857 ps | placement step of `make pnr` | 0358537 (final RTL but for comments) |
@@ -154,18 +156,18 @@ through `hz_axi_front` back into `hz_req_queue`, and hold between units are chec
 unit layouts take every port at a fixed budget of 600 ps, which does not add up on such paths, so
 they show routing, router DRC and the timing inside each unit, not the clock of the whole block.
 The synthesis and layout figures are those of Synthesis and timing, sections 2 and 4.3.
-`.ci/run` on a clean clone of revision 8c301e9 took 19.8 minutes of wall time on an 8-core machine
+`.ci/run` on a clean clone of revision eef0f33 took 24.5 minutes of wall time on an 8-core machine
 with no other work beside it. The CI aim is 30 minutes. The following table gives each stage as
 `.ci/run` printed it.
 
 | Stage | Wall time | Result |
 |---|---|---|
-| `make lint` | 21 s | pass, full size and small build |
-| `make elab` | 18 s | pass |
-| `make test` | 9.4 min | 678 passed, 0 failed, 2 known failures (the closing count of `scripts/summary.py`) |
-| `make coverage` | 8 s | 99.0 percent of lines (585 of 591) and 98.8 percent of branches (765 of 774) of `rtl/`, all 42 cover points hit (Coverage, section 4) |
-| `make mutants` | 7.3 min | 29 of the 30 planted faults killed, M27 survived and waived as equivalent (`dv/mutants/waivers.txt`) |
-| `make formal` (in the background from the start) | 19.8 min or less | 9 tasks and simulations passed, `sched:head` and `sched:wait3_cover` failed and are known issues |
+| `make lint` | 32 s | pass, full size and small build |
+| `make elab` | 25 s | pass |
+| `make test` | 11.3 min | 678 passed, 0 failed, 2 known failures (the closing count of `scripts/summary.py`) |
+| `make coverage` | 9 s | 99.0 percent of lines (585 of 591) and 98.8 percent of branches (765 of 774) of `rtl/`, all 42 cover points hit (Coverage, section 4) |
+| `make mutants` | 8.1 min | 29 of the 30 planted faults killed, M27 survived and waived as equivalent (`dv/mutants/waivers.txt`) |
+| `make formal` (in the background from the start) | 24.5 min or less | 9 tasks and simulations passed, `sched:head` and `sched:wait3_cover` failed and are known issues |
 
 ## Known issues
 
