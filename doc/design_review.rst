@@ -489,3 +489,16 @@ the same columns as section 1.
      - None in the design. ``attack_writes_spread`` writes to other banks and has three or four
        episodes in each window, and ``hammer_budget`` covers the hammer alone.
      - Top-level ``attack_writes_spread``, ``hammer_budget``.
+   * - L21
+     - high
+     - A pair at its periodic quota of 1 is released at a period start, and its write to row R
+       takes the pair's ACT. With a T_RAS of 24 to 55 nCK the PRE of the pair's own write to row
+       R + 1 was granted before the at-quota flag reached the queue and closed row R unused, so
+       the pair was at its quota again and none of its requests was served in any period. A
+       budget of 1 in demand mode lost the pair's ACT the same way.
+     - A bank takes no row command from the cycle after an ACT to it until the throttles show
+       that ACT (the activation lag, Scheduler, section 3.1, and Refresh, RFM and ALERT Back-Off,
+       section 4.3).
+     - Top-level ``own_pre_quota`` and ``own_pre_budget`` at several T_RAS values, unit
+       ``hz_prac`` ``act_lag``, unit ``hz_sched`` ``act_lag_hold``, assertions ``a_lag_no_row``,
+       ``a_set_in_lag`` and ``a_act_after_lag``.

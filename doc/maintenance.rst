@@ -494,6 +494,13 @@ and phases never set it (section 6.3). All are cleared at the next boundary, and
 reached its budget with a write in the cycle before a boundary is not
 throttled in the new interval.
 
+Queue entries show a throttle from the cycle after its set pulse, t + 5, so a pair that has just
+taken its last allowed ACT is not yet held in cycles t + 1 to t + 4. ``o_act_lag`` marks the bank
+of every ACT in exactly those cycles, whether the pair reaches its limit or not, and stage 1 of the
+scheduler gives the bank no row command in them (Scheduler, section 3.1).
+The quotas set their pulse in the same cycle as the budgets, so the vector of the budget unit
+serves both.
+
 The recommended budget is 16 activations per bank per interval. With it, a domain that hammers one
 row with single reads at threshold 64 and 350 ns RFM service leaves the other three domains 0.893
 of their unattacked bandwidth (``make test``, ``hammer_budget`` seed 1, revision eef0f33). An

@@ -92,18 +92,29 @@ entry's bank and the rank of that bank.
        hit cap taking the bank, not masked in flight
    * - ACT
      - pending, bank closed by the entry's own state and by ``i_bank_open``, not throttled,
-       ``i_bank_ready.act``, ``i_act_stop`` low, no ACT block on the rank, no bank block, not masked in
-       flight, the entry is the head if the bank is the head's, and the pair order
+       ``i_bank_ready.act``, bank not in the activation lag, ``i_act_stop`` low, no ACT block on the
+       rank, no bank block, not masked in flight, the entry is the head if the bank is the head's,
+       and the pair order
    * - PRE
-     - pending, row miss, not throttled, ``i_bank_ready.pre``, no ACT or column block on the rank, no
-       bank block, no column or row command to the bank in flight, the row-hit-first rule, the
-       bank does not hold the row of a head that hits, and the pair order
+     - pending, row miss, not throttled, ``i_bank_ready.pre``, bank not in the activation lag, no ACT
+       or column block on the rank, no bank block, no column or row command to the bank in flight,
+       the row-hit-first rule, the bank does not hold the row of a head that hits, and the pair
+       order
 
 The row-hit-first rule lets a PRE through only when the bank holds no pending hit of the current
 direction, when the head (section 7) is a miss in that bank, or when the hit cap is reached, and in
 the last two cases only while activations are not blocked. The head or the cap then masks the
 column candidates of the bank, so the two slots of one cycle never meet on a bank. Other starving
 entries follow the row-hit-first rule like any entry.
+
+A bank is in the activation lag (``i_act_lag``) from the cycle after an ACT to it is on the bus
+until the activation budgets and periodic quotas have counted that ACT, four cycles in all
+(Refresh, RFM and ALERT Back-Off, section 4.3). An entry shows its pair's throttle one cycle after
+that, so no row command reaches the bank while the ACT may have been its pair's last allowed one
+without the pair being held. Otherwise, with a tRAS or tRC of under seven cycles (56 nCK), a PRE
+of another request of the same pair could close the row before its request is served, or a second
+ACT of the pair could pass its limit. At the reset timing tRAS alone keeps a PRE out of the lag.
+The lag holds row commands of every domain to the bank.
 
 The hit cap limits the hits that an open row serves ahead of a waiting miss. A counter per bank
 counts the column grants to the bank in which a miss of the current direction was waiting in it,
@@ -368,8 +379,9 @@ holds back the reload.
 
 For the activation credit, live row work is a live entry of the current direction that is not a row
 hit and whose bank is not waiting on itself. A bank waits on itself when it is open and its PRE is
-not ready or is held by the row-hit-first rule, or when it is closed and cannot take an ACT while
-another closed bank of its rank can. Rank rules such as tFAW and tRRD therefore still count as
+not ready, is in the activation lag or is held by the row-hit-first rule, or when it is closed and
+cannot take an ACT, for its own timing or the activation lag, while another closed bank of its rank
+can. Rank rules such as tFAW and tRRD therefore still count as
 waiting work, but a domain whose requests queue behind one bank does not hold the other domains back
 for a whole tRC. This per-bank state is registered in ``hz_sched_bank`` and is one cycle old.
 

@@ -379,6 +379,8 @@ module hz_fv_sched
       .i_col_block     (i_col_block),
       .i_bank_block    (bank_block),
       .i_maint_reserve (i_maint_reserve),
+      // The lag only masks bank readiness, which the free ready inputs cover
+      .i_act_lag       ('0),
       .i_issued0       (issued0_r),
       .i_issued1       (issued1_r),
       .i_interval_start(i_interval_start),

@@ -209,6 +209,7 @@ module hz_ddr5_mc
   domain_t                 throttle_set_domain;
   bank_idx_t               throttle_set_bank;
   logic [NUM_DOMAINS-1:0]  dom_at_budget;
+  logic [NUM_BANKS-1:0]    act_lag;
 
   logic [NUM_DOMAINS*NUM_BANKS-1:0] at_quota;
   logic                    quota_set_valid;
@@ -378,6 +379,7 @@ module hz_ddr5_mc
     .i_col_block      (maint_col_block),
     .i_bank_block     (maint_bank_block),
     .i_maint_reserve  (maint_reserve),
+    .i_act_lag        (act_lag),
     .i_issued0        (issued0),
     .i_issued1        (issued1),
     .i_interval_start (interval_start),
@@ -463,6 +465,7 @@ module hz_ddr5_mc
     .o_throttle_set_domain (throttle_set_domain),
     .o_throttle_set_bank   (throttle_set_bank),
     .o_dom_at_budget       (dom_at_budget),
+    .o_act_lag             (act_lag),
     .o_at_quota            (at_quota),
     .o_quota_set_valid     (quota_set_valid),
     .o_quota_set_domain    (quota_set_domain),

@@ -29,6 +29,7 @@ module hz_prac
     output domain_t                               o_throttle_set_domain,
     output bank_idx_t                             o_throttle_set_bank,
     output logic      [          NUM_DOMAINS-1:0] o_dom_at_budget,
+    output logic      [            NUM_BANKS-1:0] o_act_lag,
 
     // Periodic quotas
     output logic      [NUM_DOMAINS*NUM_BANKS-1:0] o_at_quota,
@@ -156,7 +157,8 @@ module hz_prac
       .o_throttle_set_valid (o_throttle_set_valid),
       .o_throttle_set_domain(o_throttle_set_domain),
       .o_throttle_set_bank  (o_throttle_set_bank),
-      .o_dom_at_budget      (o_dom_at_budget)
+      .o_dom_at_budget      (o_dom_at_budget),
+      .o_act_lag            (o_act_lag)
   );
 
   // ===========================================================================

@@ -18,7 +18,8 @@ module hz_prac_budget
     output logic                                  o_throttle_set_valid,
     output domain_t                               o_throttle_set_domain,
     output bank_idx_t                             o_throttle_set_bank,
-    output logic      [          NUM_DOMAINS-1:0] o_dom_at_budget
+    output logic      [          NUM_DOMAINS-1:0] o_dom_at_budget,
+    output logic      [            NUM_BANKS-1:0] o_act_lag
 );
 
   localparam int PAIRS = NUM_DOMAINS * NUM_BANKS;
@@ -53,7 +54,8 @@ module hz_prac_budget
       .o_at_nxt     (at_budget_nxt),
       .o_set_valid  (o_throttle_set_valid),
       .o_set_domain (o_throttle_set_domain),
-      .o_set_bank   (o_throttle_set_bank)
+      .o_set_bank   (o_throttle_set_bank),
+      .o_act_lag    (o_act_lag)
   );
 
   // ===========================================================================

@@ -125,6 +125,7 @@ module hz_prac_quota
   // ===========================================================================
   logic      [    PAIRS-1:0] at_quota_r;
   logic      [    PAIRS-1:0] unused_at_nxt;
+  logic      [NUM_BANKS-1:0] unused_act_lag;
   logic      [NUM_RANKS-1:0] quota_reset;
   domain_t                   upd_domain;
   bank_idx_t                 upd_bank;
@@ -154,7 +155,8 @@ module hz_prac_quota
       .o_at_nxt     (unused_at_nxt),
       .o_set_valid  (set_valid_r),
       .o_set_domain (set_domain_r),
-      .o_set_bank   (set_bank_r)
+      .o_set_bank   (set_bank_r),
+      .o_act_lag    (unused_act_lag)
   );
 
   // ===========================================================================

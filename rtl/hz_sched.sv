@@ -36,6 +36,9 @@ module hz_sched
   input logic [NUM_BANKS-1:0] i_bank_block,
   input logic                 i_maint_reserve,
 
+  // Banks whose last ACT the activation throttles do not show yet
+  input logic [NUM_BANKS-1:0] i_act_lag,
+
   // Issued command bus
   input issued_t i_issued0,
   input issued_t i_issued1,
@@ -298,6 +301,7 @@ module hz_sched
     .i_act_block     (i_act_block),
     .i_col_block     (i_col_block),
     .i_bank_block    (i_bank_block),
+    .i_act_lag       (i_act_lag),
     .i_issued0       (i_issued0),
     .i_issued1       (i_issued1),
     .i_col_grant     (col_grant),

@@ -20,6 +20,9 @@ module hz_sched_bank
   input logic [NUM_RANKS-1:0] i_col_block,
   input logic [NUM_BANKS-1:0] i_bank_block,
 
+  // Banks whose last ACT the activation throttles do not show yet
+  input logic [NUM_BANKS-1:0] i_act_lag,
+
   // Commands on the bus now and granted for the next cycle
   input issued_t    i_issued0,
   input issued_t    i_issued1,
@@ -80,6 +83,8 @@ module hz_sched_bank
   logic      [  NUM_BANKS-1:0] col_flight;
   logic      [  NUM_BANKS-1:0] ap_flight;
   logic      [  NUM_BANKS-1:0] maint_mask;
+  logic      [  NUM_BANKS-1:0] act_ready;
+  logic      [  NUM_BANKS-1:0] pre_ready;
   logic      [  NUM_RANKS-1:0] wr_flight_rank;
   logic      [NUM_RANK_BG-1:0] wr_flight_bg;
   logic      [  NUM_BANKS-1:0] rank_act_block;
@@ -171,6 +176,13 @@ module hz_sched_bank
   // ===========================================================================
   // Permissions
   // ===========================================================================
+  // A bank takes no row command while the throttles do not show its last ACT
+  // yet. Otherwise, with a tRAS or tRC shorter than the count pipeline, another
+  // request of the same pair could close the row that the pair's last allowed
+  // ACT opened, or open a second one.
+  assign act_ready = i_bank_ready.act & ~i_act_lag;
+  assign pre_ready = i_bank_ready.pre & ~i_act_lag;
+
   // Only the oldest starving entry overrides the row-hit-first rule. A miss
   // takes its bank, a hit keeps its row open against every PRE, and a closed
   // bank opens at its row. Younger starving entries follow the normal rules,
@@ -208,10 +220,10 @@ module hz_sched_bank
   assign o_rd_col_ok = i_bank_ready.rd & col_common & ~rank_wr_flight;
   assign o_wr_col_ok = i_bank_ready.wr & col_common & ~bg_wr_flight;
 
-  assign o_act_ok    = i_bank_ready.act & ~i_bank_open & ~i_bank_block & ~rank_act_block &
+  assign o_act_ok    = act_ready & ~i_bank_open & ~i_bank_block & ~rank_act_block &
                        {NUM_BANKS{!i_act_stop}} & ~row_flight & ~maint_mask;
 
-  assign o_pre_ok    = i_bank_ready.pre & i_bank_open & ~i_bank_block & ~rank_act_block &
+  assign o_pre_ok    = pre_ready & i_bank_open & ~i_bank_block & ~rank_act_block &
                        ~rank_col_block & (~hit_cur | starve_pre | capped_pre) & ~head_keep &
                        ~row_flight & ~col_flight & ~maint_mask;
 
@@ -223,15 +235,15 @@ module hz_sched_bank
   // waits for its PRE timing or for the queued hits of the row-hit-first rule.
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      rank_act_any[r] = |(i_bank_ready.act[r*BANKS_PER_RANK+:BANKS_PER_RANK] &
+      rank_act_any[r] = |(act_ready[r*BANKS_PER_RANK+:BANKS_PER_RANK] &
                           ~i_bank_open[r*BANKS_PER_RANK+:BANKS_PER_RANK]);
     end
     for (int r = 0; r < NUM_RANKS; r++) begin
       for (int b = r * BANKS_PER_RANK; b < (r + 1) * BANKS_PER_RANK; b++) begin
         if (i_bank_open[b]) begin
-          row_wait[b] = !i_bank_ready.pre[b] || (hit_cur[b] && !starve_pre[b] && !capped_pre[b]);
+          row_wait[b] = !pre_ready[b] || (hit_cur[b] && !starve_pre[b] && !capped_pre[b]);
         end else begin
-          row_wait[b] = !i_bank_ready.act[b] && rank_act_any[r];
+          row_wait[b] = !act_ready[b] && rank_act_any[r];
         end
       end
     end
@@ -307,6 +319,9 @@ module hz_sched_bank
   a_pre_no_col :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                      (o_pre_ok & (o_rd_col_ok | o_wr_col_ok) & hit_cur) == '0);
+  a_lag_no_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                     ((o_act_ok | o_pre_ok) & i_act_lag) == '0);
   a_row_bus_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bus_row |-> i_issued1.from_queue);
   a_col_bus_queue :

@@ -49,6 +49,7 @@ module tb_hz_prac;
   logic      [            NUM_RANKS-1:0] quota_clear;
   logic      [NUM_RANKS*NUM_DOMAINS-1:0] off_phase;
   logic                                  evt_quota_over;
+  logic      [            NUM_BANKS-1:0] act_lag;
 
   initial clk = 1'b0;
   always #(CLK_PERIOD / 2) clk = ~clk;
@@ -74,6 +75,7 @@ module tb_hz_prac;
       .o_throttle_set_domain(throttle_set_domain),
       .o_throttle_set_bank  (throttle_set_bank),
       .o_dom_at_budget      (dom_at_budget),
+      .o_act_lag            (act_lag),
       .o_evt_alert          (evt_alert),
       .o_evt_stall_valid    (evt_stall_valid),
       .o_evt_stall_domain   (evt_stall_domain),

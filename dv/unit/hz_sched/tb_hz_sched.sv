@@ -184,6 +184,7 @@ module tb_hz_sched;
   logic        [  NUM_RANKS-1:0] col_block;
   logic        [  NUM_BANKS-1:0] bank_block;
   logic                          maint_reserve;
+  logic        [  NUM_BANKS-1:0] act_lag;
   issued_t                       issued0;
   issued_t                       issued1;
   logic                          interval_start;
@@ -211,6 +212,7 @@ module tb_hz_sched;
     .i_col_block     (col_block),
     .i_bank_block    (bank_block),
     .i_maint_reserve (maint_reserve),
+    .i_act_lag       (act_lag),
     .i_issued0       (issued0),
     .i_issued1       (issued1),
     .i_interval_start(interval_start),
@@ -1025,6 +1027,7 @@ module tb_hz_sched;
     col_block      = '0;
     bank_block     = '0;
     maint_reserve  = 1'b0;
+    act_lag        = '0;
     interval_start = 1'b0;
     issued0        = '0;
     issued1        = '0;
