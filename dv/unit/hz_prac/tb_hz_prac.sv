@@ -248,7 +248,7 @@ module tb_hz_prac;
   // Stimulus state
   // ===========================================================================
   int mode;  // 0 budget, 1 attribution, 2 grid, 3 budget at the boundary, 4 quotas,
-  // 5 warm-up, 6 mode switch, 7 event timing
+  // 5 warm-up, 6 mode switch, 7 event timing, 8 activation lag
   longint last_act[NUM_BANKS];
   int hammer_dom;
   int hammer_bank;
@@ -555,6 +555,114 @@ module tb_hz_prac;
   endtask
 
   // ===========================================================================
+  // Activation lag model
+  // ===========================================================================
+  // Bank b is in the lag in cycles A + 1 to A + 4 after an ACT to b in cycle A,
+  // and every budget or quota set pulse of b falls in the last of those cycles.
+  // The checks run in every test, and act_lag drives the stimulus for them.
+  longint lag_act       [NUM_BANKS];
+  int     lag_dom       [NUM_BANKS];
+  bit     lag_edge      [NUM_BANKS];
+  int     lag_budget_sets;
+  int     lag_quota_sets;
+  int     lag_adjacent;
+  int     lag_interval_acts;
+  int     lag_restart_acts;
+  int     lag_edge_sets;
+  int     lag_most;
+  longint lag_prev_act;
+  int     lag_prev_bank;
+  int     lag_banks     [        8];
+  int     lag_doms      [        3];
+  int     burst_left;
+
+  function automatic void lag_pulse(string kind, int d, int b);
+    if (!act_lag[b]) begin
+      fail($sformatf("%s set pulse for domain %0d bank %0d outside the lag of the bank", kind, d,
+                     b));
+    end else if (cycle != lag_act[b] + 4 || d != lag_dom[b]) begin
+      fail($sformatf("%s set pulse for domain %0d bank %0d, last ACT of the bank %0d in cycle %0d",
+                     kind, d, b, lag_dom[b], lag_act[b]));
+    end
+    lag_edge_sets += lag_edge[b];
+  endfunction
+
+  // Checks of the outputs of this cycle, then the ACT on the bus
+  task automatic lag_cycle();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bit lag_exp;
+      lag_exp = (cycle - lag_act[b] >= 1) && (cycle - lag_act[b] <= 4);
+      if (act_lag[b] !== lag_exp) begin
+        fail($sformatf("act_lag[%0d] %0b, expected %0b, last ACT of the bank in cycle %0d", b,
+                       act_lag[b], lag_exp, lag_act[b]));
+        break;
+      end
+    end
+    if ($countones(act_lag) > lag_most) lag_most = $countones(act_lag);
+
+    if (throttle_set_valid) begin
+      lag_pulse("budget", int'(throttle_set_domain), int'(throttle_set_bank));
+      lag_budget_sets++;
+    end
+    if (quota_set_valid) begin
+      lag_pulse("quota", int'(quota_set_domain), int'(quota_set_bank));
+      lag_quota_sets++;
+    end
+
+    if (issued1.slot.valid && issued1.slot.cmd == CMD_ACT) begin
+      int b;
+      b = int'(slot_bank(issued1.slot));
+      if (lag_prev_act == cycle - 1 && lag_prev_bank != b) lag_adjacent++;
+      if (interval_start) lag_interval_acts++;
+      if (ctrl.periodic && quota_clear[b/BANKS_PER_RANK]) lag_restart_acts++;
+      lag_edge[b]   = interval_start || (ctrl.periodic && quota_clear[b/BANKS_PER_RANK]);
+      lag_act[b]    = cycle;
+      lag_dom[b]    = int'(issued1.slot.trace.domain);
+      lag_prev_act  = cycle;
+      lag_prev_bank = b;
+    end
+  endtask
+
+  // Next ACT of the act_lag test. Boundaries of the interval and of a rank's
+  // period start a burst, which takes a free bank in every cycle.
+  function automatic issued_t lag_next();
+    int b;
+    int d;
+    int restart_rank;
+    restart_rank = -1;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (ctrl.enable && grid_left[r] == 0) restart_rank = r;
+    end
+    if (cycle + 1 == next_interval || restart_rank >= 0) begin
+      burst_left = $urandom_range(1, 4);
+    end else if (burst_left == 0 && $urandom_range(0, 11) == 0) begin
+      burst_left = $urandom_range(2, 6);
+    end else if (burst_left == 0 && $urandom_range(0, 2) != 0) begin
+      return '0;
+    end
+
+    // Banks of the rank that restarts, otherwise the hot banks, then any bank
+    b = -1;
+    for (int n = 0; n < 8 && b < 0; n++) begin
+      int pick;
+      pick = lag_banks[$urandom_range(0, 7)];
+      if (bank_free(pick) && (restart_rank < 0 || pick / BANKS_PER_RANK == restart_rank)) b = pick;
+    end
+    for (int n = 0; n < 8 && b < 0; n++) begin
+      int pick;
+      pick = $urandom_range(0, NUM_BANKS - 1);
+      if (restart_rank >= 0) pick = restart_rank * BANKS_PER_RANK + pick % BANKS_PER_RANK;
+      if (bank_free(pick)) b = pick;
+    end
+    if (burst_left > 0) burst_left--;
+    if (b < 0) return '0;
+    d = ($urandom_range(0, 3) == 0) ? $urandom_range(0, NUM_DOMAINS - 1) :
+                                      lag_doms[$urandom_range(0, 2)];
+    last_act[b] = cycle + 1;
+    return act_on(d, b);
+  endfunction
+
+  // ===========================================================================
   // Cycle loop
   // ===========================================================================
   always @(posedge clk) begin
@@ -570,6 +678,7 @@ module tb_hz_prac;
       issued_t next1;
 
       // Outputs of this cycle
+      lag_cycle();
       if (mode == 4) begin
         bound_now = bound_exp;
         quota_cycle();
@@ -745,6 +854,9 @@ module tb_hz_prac;
           end
           7: begin
             if (script_cmd.exists(cycle + 1)) next1 = script_cmd[cycle+1];
+          end
+          8: begin
+            next1 = lag_next();
           end
           4: begin
             if ($urandom_range(0, 1) == 0) begin
@@ -1197,6 +1309,21 @@ module tb_hz_prac;
     q_cfg_changes = 0;
     q_directed    = 1'b0;
     q_edge_cases  = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      lag_act[b]  = -100;
+      lag_dom[b]  = 0;
+      lag_edge[b] = 1'b0;
+    end
+    lag_budget_sets   = 0;
+    lag_quota_sets    = 0;
+    lag_adjacent      = 0;
+    lag_interval_acts = 0;
+    lag_restart_acts  = 0;
+    lag_edge_sets     = 0;
+    lag_most          = 0;
+    lag_prev_act      = -100;
+    lag_prev_bank     = 0;
+    burst_left        = 0;
 
     case (test_name)
       "t_budget_word": begin
@@ -1287,6 +1414,24 @@ module tb_hz_prac;
         ctrl.stop_bound = (seed % 2) ? 6'd63 : 6'd38;
         end_cycle       = 1500;
       end
+      "act_lag": begin
+        mode             = 8;
+        ctrl.periodic    = 1'b1;
+        ctrl.prd_period  = 16'($urandom_range(150, 260));
+        ctrl.prd_rot_len = 4'd1;
+        ctrl.prd_act_cap = 8'd255;
+        interval_len     = $urandom_range(200, 400);
+        next_interval    = 300;
+        end_cycle        = 8000;
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+          dom_cfg[d].budget    = 8'($urandom_range(2, 4));
+          dom_cfg[d].prd_quota = 8'($urandom_range(1, 3));
+        end
+        for (int i = 0; i < 8; i++) begin
+          lag_banks[i] = (i % 2) * BANKS_PER_RANK + $urandom_range(0, BANKS_PER_RANK - 1);
+        end
+        for (int i = 0; i < 3; i++) lag_doms[i] = $urandom_range(0, NUM_DOMAINS - 1);
+      end
       default: begin
         $display("FAIL %s unknown test", test_name);
         $finish;
@@ -1350,6 +1495,17 @@ module tb_hz_prac;
     if (mode == 0) begin
       if (throttle_due.size() != 0) fail($sformatf("%0d throttles missing", throttle_due.size()));
       if (throttle_seen < 50) fail($sformatf("only %0d throttles", throttle_seen));
+    end
+    if (mode == 8) begin
+      $display("INFO act_lag: budget sets %0d quota sets %0d adjacent ACTs %0d", lag_budget_sets,
+               lag_quota_sets, lag_adjacent);
+      $display("INFO act_lag: ACTs at an interval start %0d at a period restart %0d, sets %0d",
+               lag_interval_acts, lag_restart_acts, lag_edge_sets);
+      $display("INFO act_lag: at most %0d banks in the lag at once", lag_most);
+      if (throttle_due.size() != 0) fail($sformatf("%0d throttles missing", throttle_due.size()));
+      if (lag_budget_sets < 50 || lag_quota_sets < 50 || lag_adjacent < 100 ||
+          lag_interval_acts < 10 || lag_restart_acts < 20 || lag_edge_sets < 20 || lag_most < 4)
+        fail("act_lag test did not reach its cases");
     end
     if (mode == 4 && q_directed) begin
       $display("INFO %s: sets %0d clears %0d over %0d off-phase %0d cases %0d", test_name, q_sets,

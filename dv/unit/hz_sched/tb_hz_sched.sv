@@ -90,6 +90,7 @@ module tb_hz_sched;
     bit act_block[NUM_RANKS];
     bit act_stop;
     bit bank_block[NUM_BANKS];
+    bit act_lag[NUM_BANKS];
     bit throttle[NUM_ENTRIES];
     bit starving[NUM_ENTRIES];
     bit hit_entry[NUM_ENTRIES];
@@ -137,6 +138,8 @@ module tb_hz_sched;
   longint                        max_wait;
   longint                        max_wait_dom     [     NUM_DOMAINS];
   longint                        served;
+  longint                        lag_holds;
+  longint                        lag_grants;
   longint                        last_grant_cycle;
   int                            grant_order      [               $];
   int                            act_order        [               $];
@@ -155,6 +158,8 @@ module tb_hz_sched;
   bit                            random_blocks;
   bit                            random_reserve;
   bit                            random_throttle;
+  bit                            random_lag;
+  int                            lag_left         [       NUM_BANKS];
   int                            rd_free_min;
   int                            rd_free_max;
   bit                            free_ready;
@@ -407,6 +412,7 @@ module tb_hz_sched;
     snap[s].act_stop = act_stop;
     for (int b = 0; b < NUM_BANKS; b++) begin
       snap[s].bank_block[b] = bank_block[b];
+      snap[s].act_lag[b]    = act_lag[b];
     end
     for (int r = 0; r < NUM_RANKS; r++) begin
       snap[s].col_block[r] = col_block[r];
@@ -517,6 +523,13 @@ module tb_hz_sched;
           b
         )] || snap[s].bank_block[b])) begin
         fail("ACT grant while activations are blocked");
+      end
+      if (cycle >= 2 && snap[s].act_lag[b]) begin
+        fail($sformatf("%s grant to bank %0d in its activation lag",
+                       row_grant.is_act ? "ACT" : "PRE", b));
+      end
+      if (cycle >= 3 && snap[(s+HIST-1)%HIST].act_lag[b]) begin
+        lag_grants++;
       end
       if (cycle >= 2 && !row_grant.is_act) begin
         int hits;
@@ -823,6 +836,22 @@ module tb_hz_sched;
         end
       end
     end
+    if (random_lag) begin
+      if ($urandom_range(1, 0) == 0) begin
+        int k;
+        k = $urandom_range(NUM_ENTRIES - 1, 0);
+        if (ent[k].valid && ent[k].pending && !ent[k].hit && lag_left[ent[k].bank] == 0) begin
+          lag_left[ent[k].bank] = $urandom_range(6, 1);
+          lag_holds++;
+        end
+      end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        act_lag[b] <= (lag_left[b] != 0);
+        if (lag_left[b] != 0) begin
+          lag_left[b]--;
+        end
+      end
+    end
     if (random_reserve) begin
       maint_reserve <= ($urandom_range(49, 0) == 0);
     end
@@ -854,7 +883,7 @@ module tb_hz_sched;
       if (ent[k].valid && (throttled(
           k
         ) || col_block[r] || act_block[r] || act_stop || bank_block[ent[k].bank] ||
-          ent[k].bank == slow_bank)) begin
+          ent[k].bank == slow_bank || act_lag[ent[k].bank])) begin
         ent[k].wait_from = cycle + 1;
       end
     end
@@ -1015,6 +1044,7 @@ module tb_hz_sched;
     random_blocks   = 1'b0;
     random_reserve  = 1'b0;
     random_throttle = 1'b0;
+    random_lag      = 1'b0;
     rd_free_min     = 2;
     rd_free_max     = 12;
     free_ready      = 1'b0;
@@ -1055,6 +1085,7 @@ module tb_hz_sched;
     act_stop_from = NEVER;
     for (int b = 0; b < NUM_BANKS; b++) begin
       bank_block_from[b] = NEVER;
+      lag_left[b]        = 0;
     end
     cycle        = 0;
     seq_next     = 0;
@@ -1065,6 +1096,8 @@ module tb_hz_sched;
     mode_flips   = 0;
     max_wait     = 0;
     served       = 0;
+    lag_holds    = 0;
+    lag_grants   = 0;
     last_mode    = 1'b0;
     reserve_prev = 1'b0;
     grant_order.delete();

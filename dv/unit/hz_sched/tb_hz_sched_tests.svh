@@ -31,10 +31,12 @@ task automatic test_random_mix();
   random_blocks   = 1'b1;
   random_reserve  = 1'b1;
   random_throttle = 1'b1;
+  random_lag      = 1'b1;
   start();
   run_cycles(20000);
   random_blocks   = 1'b0;
   random_throttle = 1'b0;
+  random_lag      = 1'b0;
   for (int d = 0; d < NUM_DOMAINS; d++) begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       throttle_pair[d][b] = 1'b0;
@@ -44,10 +46,14 @@ task automatic test_random_mix();
   act_block  <= '0;
   act_stop   <= 1'b0;
   bank_block <= '0;
+  act_lag    <= '0;
   drain(4000);
   check(mode_flips >= 2, "direction never changed under mixed traffic");
+  check(lag_grants > 0, "no row grant right after an activation lag");
   $display("random_mix: %0d columns, %0d ACT, %0d PRE, %0d auto-precharge, %0d flips, max wait %0d",
            col_cmds, act_cmds, pre_cmds, ap_cmds, mode_flips, max_wait);
+  $display("random_mix: %0d activation lags, %0d row grants in the cycle after a lag", lag_holds,
+           lag_grants);
 endtask
 
 task automatic test_random_read();
@@ -1061,6 +1067,94 @@ task automatic test_pair_order();
 endtask
 
 // ===========================================================================
+// Activation lag
+// ===========================================================================
+// Row grants to the two held banks over n posedges, and the first posedge
+// that showed one for each of them
+task automatic watch_rows(int bank_pre, int bank_act, int limit, output int first_pre,
+                          output int first_act, output int others);
+  first_pre = -1;
+  first_act = -1;
+  others    = 0;
+  for (int n = 1; n <= limit; n++) begin
+    @(posedge clk);
+    if (row_grant.valid) begin
+      int b;
+      b = ent[slot_of(row_grant.is_write, int'(row_grant.entry))].bank;
+      if (b == bank_pre && first_pre < 0) begin
+        first_pre = n;
+      end else if (b == bank_act && first_act < 0) begin
+        first_act = n;
+      end else if (b != bank_pre && b != bank_act) begin
+        others++;
+      end
+    end
+  end
+endtask
+
+// An open bank with a ready PRE for a waiting miss and a closed bank with a
+// waiting ACT are held in the lag while a third bank opens. Once the bits
+// drop, the first grant is seen on the third posedge, because stage 1 takes
+// the bits and the grant register follows stage 2. The miss is then held
+// again for its ACT until well past tRP.
+task automatic test_act_lag_hold();
+  int bank_pre;
+  int bank_act;
+  int bank_other;
+  int hold;
+  int first_pre;
+  int first_act;
+  int others;
+
+  bank_pre    = bank_index(0, 1, 2);
+  bank_act    = bank_index(1, 6, 0);
+  bank_other  = bank_index(1, 3, 1);
+  hold        = $urandom_range(8, 3);
+  ctrl.enable = 1'b0;
+  start();
+  preload_open(bank_pre, 3);
+  push(1'b0, 0, bank_pre, 4, 0, 1'b0);
+  push(1'b0, 1, bank_act, 7, 1, 1'b0);
+  push(1'b0, 2, bank_other, 9, 2, 1'b0);
+  wait_fifo();
+
+  // Held banks
+  act_lag[bank_pre] <= 1'b1;
+  act_lag[bank_act] <= 1'b1;
+  run_cycles(2);
+  ctrl.enable <= 1'b1;
+  watch_rows(bank_pre, bank_act, hold, first_pre, first_act, others);
+  check(first_pre < 0 && first_act < 0, $sformatf(
+        "row grant to a held bank in %0d cycles of lag", hold));
+  check(others == 1, $sformatf("%0d ACT grants to the bank outside the lag", others));
+
+  // Release
+  act_lag[bank_pre] <= 1'b0;
+  act_lag[bank_act] <= 1'b0;
+  watch_rows(bank_pre, bank_act, 6, first_pre, first_act, others);
+  check(first_pre >= 0, "no PRE grant after the lag");
+  check(first_act >= 0, "no ACT grant after the lag");
+  check((first_pre == 3 || first_act == 3) && first_pre != first_act, $sformatf(
+        "row grants on posedges %0d and %0d after the release, expected the first on 3", first_pre,
+        first_act));
+  $display("act_lag_hold: held %0d cycles, PRE on posedge %0d, ACT on posedge %0d after release",
+           hold, first_pre, first_act);
+
+  // ACT of the miss, held past its tRP
+  act_lag[bank_pre] <= 1'b1;
+  watch_rows(bank_pre, bank_act, 12, first_pre, first_act, others);
+  check(first_pre < 0 && !bank_open[bank_pre], "ACT grant to the precharged bank in its lag");
+  check(bank_ready.act[bank_pre], "precharged bank not ready for its ACT at the release");
+  act_lag[bank_pre] <= 1'b0;
+  watch_rows(bank_pre, bank_act, 10, first_pre, first_act, others);
+  check(first_pre == 3, $sformatf("ACT grant on posedge %0d after the release, expected 3",
+        first_pre));
+  drain(300);
+  check(act_cmds == 3 && pre_cmds == 1, $sformatf("%0d ACT and %0d PRE on the bus", act_cmds,
+        pre_cmds));
+endtask
+
+// ===========================================================================
 // Starvation bound at the live timing
 // ===========================================================================
 function automatic longint nck_cycles(int nck);
@@ -1171,6 +1265,7 @@ task automatic run_test(string name);
     "share_rowhit":  test_share_rowhit();
     "disable":       test_disable();
     "pair_order":    test_pair_order();
+    "act_lag_hold":  test_act_lag_hold();
     "starve_bound_live": test_starve_bound_live();
     "starve_bound_reset": test_starve_bound_reset();
     default:         fail($sformatf("unknown test %s", name));
