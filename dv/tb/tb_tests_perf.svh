@@ -73,8 +73,10 @@ longint unsigned perf_acts_unused  [NUM_DOMAINS];
 longint signed   perf_block_end    [NUM_RANKS];
 longint signed   perf_throttle_end [NUM_DOMAINS]                                      [NUM_BANKS];
 
-// Queue wait per request, matched by block
+// Queue wait per request, matched by block, and the last column command of
+// each (domain, bank) pair
 perf_req_t       perf_pending      [logic [BLOCK_ADDR_W:0]]                           [$];
+longint signed   perf_pair_served  [NUM_DOMAINS]                                      [NUM_BANKS];
 perf_aw_t        perf_aw_order     [$];
 int unsigned     perf_w_beat;
 longint signed   perf_worst_wait   [NUM_DOMAINS]                                      [2];
@@ -143,7 +145,10 @@ function automatic void perf_clear();
   for (int b = 0; b < NUM_BANKS; b++) perf_open_valid[b] = 0;
   for (int r = 0; r < NUM_RANKS; r++) perf_block_end[r] = -1;
   for (int d = 0; d < NUM_DOMAINS; d++) begin
-    for (int b = 0; b < NUM_BANKS; b++) perf_throttle_end[d][b] = -1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      perf_throttle_end[d][b] = -1;
+      perf_pair_served[d][b]  = -1;
+    end
   end
   perf_bus_idle      = 0;
   perf_idle_turn     = 0;
@@ -234,6 +239,38 @@ function automatic longint signed perf_oldest_pending(int unsigned domain, bit i
     end
   end
   return oldest;
+endfunction
+
+// Longest time for which a pair has held a pending request with no column
+// command of its own, counted from the later of that request's arrival and
+// the pair's last column command. Quota holds and maintenance do not restart
+// it, so it shows a pair whose ACTs serve none of its requests.
+function automatic longint signed perf_pair_stall(output int unsigned domain,
+                                                  output int unsigned bank,
+                                                  output longint signed arrival);
+  longint signed worst;
+  worst   = 0;
+  domain  = 0;
+  bank    = 0;
+  arrival = -1;
+  foreach (perf_pending[key]) begin
+    foreach (perf_pending[key][i]) begin
+      perf_req_t     req;
+      longint signed from;
+      req  = perf_pending[key][i];
+      from = req.arrival;
+      if (perf_pair_served[req.domain][req.bank] > from) begin
+        from = perf_pair_served[req.domain][req.bank];
+      end
+      if (cycle - from > worst) begin
+        worst   = cycle - from;
+        domain  = req.domain;
+        bank    = req.bank;
+        arrival = req.arrival;
+      end
+    end
+  end
+  return worst;
 endfunction
 
 function automatic longint signed perf_worst(int unsigned domain, bit is_write);
@@ -402,6 +439,7 @@ always @(posedge clk) begin
       perf_note_col(cycle, is_write_cmd(cmd_e'(cmd0_type)), int'(cmd0_trace_domain), perf_cmd_key(
                     is_write_cmd(cmd_e'(cmd0_type)), cmd0_rank, cmd0_bg, cmd0_ba, cmd0_col));
       perf_open_used[bank] = 1;
+      if (cmd0_trace_valid) perf_pair_served[cmd0_trace_domain][bank] = cycle;
       if (cmd_e'(cmd0_type) == CMD_RDA || cmd_e'(cmd0_type) == CMD_WRA) perf_close_bank(bank);
     end
     if (cmd1_valid) begin

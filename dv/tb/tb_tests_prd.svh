@@ -10,19 +10,21 @@ longint signed                 prd_ar_cycles[NUM_DOMAINS][$];
 longint signed                 prd_alert_falls[$];
 longint signed                 prd_alert_rises[$];
 bit                            prd_alert_prev = 1'b1;
-// Read column commands on slot 0
+// Column commands on slot 0
 typedef struct {
   longint signed cycle;
   int            bank;
   int            domain;
-} prd_rd_t;
+  bit            write;
+} prd_col_t;
 
-prd_rd_t                       prd_rds[$];
+prd_col_t                      prd_cols[$];
 
 always @(posedge clk) begin
   if (prd_quota != null && rst_n && cmd0_valid === 1'b1 && cmd0_trace_valid &&
-      is_read_cmd(cmd_e'(cmd0_type))) begin
-    prd_rds.push_back('{cycle, int'({cmd0_rank, cmd0_bg, cmd0_ba}), int'(cmd0_trace_domain)});
+      is_col_cmd(cmd_e'(cmd0_type))) begin
+    prd_cols.push_back('{cycle, int'({cmd0_rank, cmd0_bg, cmd0_ba}), int'(cmd0_trace_domain),
+                         is_write_cmd(cmd_e'(cmd0_type))});
   end
   if (prd_quota != null && rst_n && cmd1_valid === 1'b1) begin
     if (cmd_e'(cmd1_type) == CMD_ACT && cmd1_trace_valid)
@@ -195,16 +197,45 @@ class prd_tests;
           break;
         end
       end
-      foreach (prd_rds[k]) begin
-        if (prd_rds[k].cycle <= maint_cmds[i].cycle) continue;
-        if (next >= 0 && prd_rds[k].cycle > next) break;
-        if (prd_rds[k].bank == bank && prd_rds[k].domain == domain) begin
+      foreach (prd_cols[k]) begin
+        if (prd_cols[k].cycle <= maint_cmds[i].cycle || prd_cols[k].write) continue;
+        if (next >= 0 && prd_cols[k].cycle > next) break;
+        if (prd_cols[k].bank == bank && prd_cols[k].domain == domain) begin
           served++;
           break;
         end
       end
     end
     return served;
+  endfunction
+
+  // Column commands of a pair in cycles [from, last_cycle]
+  function int pair_cols(int domain, int bank, longint signed from, longint signed last_cycle);
+    int count;
+    count = 0;
+    foreach (prd_cols[i]) begin
+      if (prd_cols[i].cycle < from || prd_cols[i].cycle > last_cycle) continue;
+      if (prd_cols[i].bank == bank && prd_cols[i].domain == domain) count++;
+    end
+    return count;
+  endfunction
+
+  // Row commands to a bank in cycles [from, last_cycle], for a verdict
+  function string bank_story(int bank, longint signed from, longint signed last_cycle);
+    string text;
+    text = "";
+    foreach (maint_cmds[i]) begin
+      maint_cmd_t c;
+      c = maint_cmds[i];
+      if (c.cycle < from || c.cycle > last_cycle) continue;
+      if (c.rank != bank >> 5) continue;
+      if ((c.cmd == CMD_ACT || c.cmd == CMD_PRE) && bank_of(c.rank, c.bg, c.ba) == bank) begin
+        text = {text, $sformatf(" %s of domain %0d in %0d,", (c.cmd == CMD_ACT) ? "ACT" : "PRE",
+                                c.domain, c.cycle)};
+      end
+      if (c.cmd == CMD_PREA) text = {text, $sformatf(" PREA in %0d,", c.cycle)};
+    end
+    return (text == "") ? " none" : text.substr(0, text.len() - 2);
   endfunction
 
   function void reset_model();
@@ -475,6 +506,84 @@ class prd_tests;
   // ---------------------------------------------------------------------------
   // prd_determinism: RFM cycles with quotas, with an attacker, with an ALERT
   // ---------------------------------------------------------------------------
+  // PRD_QUOTA gives every used domain that quota, and PRD_ROT_LEN that
+  // rotation with domain d in phase d modulo the length. ACT_CAP follows the
+  // largest phase sum.
+  function void setting_knobs(int domains);
+    int value;
+    int sum[8];
+    if ($value$plusargs("PRD_ROT_LEN=%d", value)) begin
+      shadow.rot_len = value;
+      for (int d = 0; d < domains; d++) shadow.phase[d] = d % value;
+    end
+    if ($value$plusargs("PRD_QUOTA=%d", value)) begin
+      for (int d = 0; d < domains; d++) shadow.quota[d] = value;
+    end
+    sum = '{default: 0};
+    for (int d = 0; d < domains; d++) sum[shadow.phase[d]] += shadow.quota[d];
+    foreach (sum[p]) if (sum[p] > prd_cap) prd_cap = sum[p];
+  endfunction
+
+  // ACTs of a pair from cycle from on, and those that the pair's own PRE
+  // closed before any column command of the pair
+  function void own_closes(int domain, int bank, longint signed from, output int acts,
+                           output int closed);
+    acts   = 0;
+    closed = 0;
+    foreach (maint_cmds[i]) begin
+      maint_cmd_t c;
+      c = maint_cmds[i];
+      if (c.cycle < from || c.cmd != CMD_ACT || !c.traced || c.domain != domain) continue;
+      if (bank_of(c.rank, c.bg, c.ba) != bank) continue;
+      acts++;
+      for (int j = i + 1; j < maint_cmds.size(); j++) begin
+        maint_cmd_t n;
+        n = maint_cmds[j];
+        if (n.rank != c.rank) continue;
+        if (n.cmd == CMD_PREA) break;
+        if (bank_of(n.rank, n.bg, n.ba) != bank) continue;
+        if (n.cmd == CMD_PRE && n.traced && n.domain == domain &&
+            pair_cols(domain, bank, c.cycle, n.cycle) == 0)
+          closed++;
+        if (n.cmd == CMD_PRE || n.cmd == CMD_ACT) break;
+      end
+    end
+  endfunction
+
+  // Progress watchdog of every (domain, bank) pair. A pair with a request
+  // pending must serve one of its requests within BOUND(d) + 2 x L x P cycles
+  // of the later of that request's arrival and the pair's last column
+  // command. Its domain is in phase within L x P, a period in phase that
+  // gives the pair its ACT serves one of the pair's requests, and a request
+  // that gets no ACT stays released and falls under BOUND(d) (Scheduler,
+  // section 7.3). The second L x P covers an ACT whose row a quiet window or
+  // another domain's miss closes before its column. Quota holds restart the
+  // wait that the scheduler counts, so only this count shows a pair whose own
+  // PREs close every ACT it gets.
+  task pair_watch();
+    fork
+      forever begin
+        int unsigned   domain;
+        int unsigned   bank;
+        longint signed arrival;
+        longint signed stall;
+        longint signed bound;
+        clocks(16);
+        stall = perf_pair_stall(domain, bank, arrival);
+        bound = longint'(perf_bound(domain)) + 2 * longint'(shadow.rot_len) * prd_period;
+        if (stall > bound) begin
+          int acts;
+          int closed;
+          own_closes(domain, bank, cycle - stall, acts, closed);
+          test_finish($sformatf(
+                      "cycle %0d: domain %0d bank %0d, request pending since cycle %0d, pair last served in cycle %0d: expected a request of the pair served within %0d cycles, seen none for %0d, %0d of its %0d ACTs in that time closed by its own PRE",
+                      cycle, domain, bank, arrival, perf_pair_served[domain][bank], bound, stall,
+                      closed, acts));
+        end
+      end
+    join_none
+  endtask
+
   task determinism_run(int variant, longint signed length, output longint rfms[$]);
     int            ranks[$];
     longint signed last_cycle;
@@ -488,6 +597,7 @@ class prd_tests;
     use_domain(2, 3, 1);
     use_domain(3, 1, 0);
     use_domain(4, 2, 0);
+    setting_knobs(5);
     setup();
     check(!prd_quota.live_at(cycle).over(), "determinism setting exceeds ACT_CAP");
 
@@ -554,10 +664,14 @@ class prd_tests;
   task t_prd_determinism();
     longint        first[$];
     longint signed length;
+    int            value;
     watchdog_limit = 300000;
     refresh = 1;
+    if ($value$plusargs("PRD_PERIOD=%d", value)) prd_period = value;
+    if ($value$plusargs("T_RAS_NCK=%d", value)) cfg_timing.t_ras = TIM_W'(value);
     length = 6 * longint'(cfg_timing.t_refi);
     power_on();
+    pair_watch();
     for (int variant = 0; variant < 3; variant++) begin
       longint rfms[$];
       test_phase = $sformatf("run %0d", variant);
@@ -1293,6 +1407,138 @@ class prd_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // own_pre_quota, own_pre_budget: a pair keeps the ACT of its window
+  // ---------------------------------------------------------------------------
+  // Domain 0 reads row R + 3 of one bank, which spends the one ACT of its pair
+  // in the window (a period at quota 1, an interval at budget 1). Writes to
+  // rows R and R + 1 and a read of row R + 2 then queue behind the hold, four
+  // cycles apart, each on an ID of its own. Every later window must serve one
+  // of them, so the PRE of the pair's next miss may not close the row that
+  // its ACT opened for the write ahead of it. T_RAS_NCK sets tRAS. The bank
+  // is in rank 1, whose windows keep clear of the REFab quiet windows at the
+  // default period and tREFI, because a quiet window closes a row that was
+  // opened for a write in read mode.
+  localparam int OWN_RANK   = 1;
+  localparam int OWN_BG     = 5;
+  localparam int OWN_BA     = 2;
+  localparam int OWN_ROW    = 100;
+  localparam int OWN_QUEUED = 3;
+
+  // First cycle of window k of the rank: RFM period or refresh interval
+  function longint signed window_start(bit periodic_mode, longint signed k);
+    if (periodic_mode) return prd_quota.start_of(OWN_RANK, k);
+    return origin() + k * longint'(cfg_timing.t_refi);
+  endfunction
+
+  task t_own_pre(bit periodic_mode);
+    string         name;
+    string         unit;
+    int            bank;
+    int            value;
+    int            served;
+    longint signed hold;
+    longint signed queued;
+    longint signed deadline;
+    longint signed k_hold;
+    longint        acts[$];
+
+    name = periodic_mode ? "own_pre_quota" : "own_pre_budget";
+    unit = periodic_mode ? "period" : "interval";
+    watchdog_limit = 40000;
+    refresh = 1;
+    if ($value$plusargs("T_RAS_NCK=%d", value)) cfg_timing.t_ras = TIM_W'(value);
+    bank = bank_of(OWN_RANK, OWN_BG, OWN_BA);
+    power_on();
+
+    // Reset values but for the pair's quota or budget
+    shadow.periodic = periodic_mode;
+    if (periodic_mode) shadow.rot_len = 1;
+    use_domain(0, 1, 0);
+    if (!periodic_mode) cfg_budget[0] = 8'd1;
+
+    // A pair at its budget sets the write status, and the writes must queue
+    // behind the hold, so the fabric presents them regardless
+    fabric.honour_full = 0;
+
+    // ENABLE follows the PREA of both ranks
+    test_phase = "post-reset PREA";
+    while ((maint.maint_first(CMD_PREA, 0, 0) < 0 || maint.maint_first(CMD_PREA, 1, 0) < 0) &&
+           cycle < 2 * MAINT_QUIET)
+      @(posedge clk);
+    check(maint.maint_first(CMD_PREA, 1, 0) >= 0, "no PREA after reset");
+    setup();
+    perf_budget_limit[0] = periodic_mode ? 0 : 1;
+
+    // The first read spends the pair's ACT early in a window. In demand mode
+    // the window after the refresh catch-up and pull-in of both ranks is used.
+    test_phase = "first read";
+    k_hold = periodic_mode ? 1 : 2;
+    hold = window_start(periodic_mode, k_hold);
+    wait_cycle(hold + (periodic_mode ? 3 + t_rfm() + 20 : 20));
+    fabric.master[0].add(0, make_addr(OWN_RANK, OWN_BG, OWN_BA, OWN_ROW + 3, 0), 1, 6, BURST_INCR,
+                         0);
+    while (!(fabric.idle() && model.outstanding() == 0) && cycle < hold + 400) @(posedge clk);
+    act_list(0, bank, hold, cycle, acts);
+    check(model.outstanding() == 0 && acts.size() == 1, $sformatf(
+          "%s: first read: expected its data and the pair's one ACT, seen %0d outstanding and %0d ACTs",
+          name, model.outstanding(), acts.size()));
+    if (periodic_mode) begin
+      check(prd_quota.throttled(0, bank, cycle), "pair not at quota after the first read");
+    end
+
+    // Three requests behind the hold
+    test_phase = "queued requests";
+    fabric.master[0].add(1, make_addr(OWN_RANK, OWN_BG, OWN_BA, OWN_ROW, 1), 1, 6, BURST_INCR, 1);
+    clocks(4);
+    fabric.master[0].add(1, make_addr(OWN_RANK, OWN_BG, OWN_BA, OWN_ROW + 1, 2), 1, 6, BURST_INCR,
+                         2);
+    clocks(4);
+    fabric.master[0].add(0, make_addr(OWN_RANK, OWN_BG, OWN_BA, OWN_ROW + 2, 3), 1, 6, BURST_INCR,
+                         3);
+    while (!fabric.idle() && cycle < hold + 600) @(posedge clk);
+    queued = cycle;
+    check(queued < window_start(periodic_mode, k_hold + 1) - 100, $sformatf(
+          "%s: requests queued in cycle %0d, too close to the release in %0d", name, queued,
+          window_start(periodic_mode, k_hold + 1)));
+
+    // The three windows after the hold serve one request each, so the last
+    // column command comes before the fourth starts, under four windows after
+    // the requests were queued
+    deadline = window_start(periodic_mode, k_hold + 4);
+    test_phase = "service of the queued requests";
+    while (pair_cols(0, bank, queued, cycle) < OWN_QUEUED && cycle < deadline) @(posedge clk);
+    served = 0;
+    for (longint signed k = k_hold + 1; k < k_hold + 4 && served < OWN_QUEUED; k++) begin
+      longint signed first;
+      longint signed last_cycle;
+      int            seen;
+      first = window_start(periodic_mode, k);
+      last_cycle = window_start(periodic_mode, k + 1) - 1;
+      seen = pair_cols(0, bank, first, last_cycle);
+      check(seen != 0, $sformatf(
+            "%s: tRAS %0d nCK, %s %0d (cycles %0d to %0d) with %0d of the pair's requests queued: expected at least one served, seen none; bank commands:%s",
+            name, cfg_timing.t_ras, unit, k, first, last_cycle, OWN_QUEUED - served,
+            bank_story(bank, first, last_cycle)));
+      served += seen;
+    end
+    check(served == OWN_QUEUED, $sformatf(
+          "%s: tRAS %0d nCK: expected the %0d queued requests served by cycle %0d, seen %0d",
+          name, cfg_timing.t_ras, OWN_QUEUED, deadline, served));
+    act_list(0, bank, queued, cycle, acts);
+    $display("%s: tRAS %0d nCK, requests queued by %0d, %0d served by %0d, %0d pair ACTs", name,
+             cfg_timing.t_ras, queued, served, cycle, acts.size());
+    if (served != OWN_QUEUED) return;
+
+    // Both writes read back, one window each
+    test_phase = "read back";
+    fabric.master[0].add(0, make_addr(OWN_RANK, OWN_BG, OWN_BA, OWN_ROW, 1), 1, 6, BURST_INCR, 4);
+    fabric.master[0].add(0, make_addr(OWN_RANK, OWN_BG, OWN_BA, OWN_ROW + 1, 2), 1, 6, BURST_INCR,
+                         5);
+    drain(4 * (window_start(periodic_mode, 2) - window_start(periodic_mode, 1)));
+    void'(model_ok());
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   task run(string name, output bit handled);
@@ -1308,6 +1554,8 @@ class prd_tests;
       "prd_quota_change":    t_prd_quota_change();
       "prd_quota_over":      t_prd_quota_over();
       "prd_long_burst":      t_prd_long_burst();
+      "own_pre_quota":       t_own_pre(1);
+      "own_pre_budget":      t_own_pre(0);
       default:               handled = 1'b0;
     endcase
   endtask
