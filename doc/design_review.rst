@@ -409,7 +409,9 @@ the same columns as section 1.
      - An open row that has served 8 column commands while a miss of the current direction waits
        in its bank may be closed for that miss (Scheduler, section 3.1). A held entry's wait
        restarts when it is released (Scheduler, section 7.2). Write-cap turns are L17.
-     - Top-level ``attack_bursts`` seeds 1 and 2, unit ``hz_req_queue`` ``starve_restart``.
+     - Top-level ``attack_bursts`` seeds 1 and 2, unit ``hz_req_queue`` ``starve_restart``. The
+       bandwidth target is not met on every seed: seeds 12 and 22 fail at 0.806 and are listed in
+       ``dv/known_issues.txt``.
    * - L13
      - medium
      - A long write burst to rank 1 was taken 21 cycles before rank 1's first period start,
@@ -499,6 +501,8 @@ the same columns as section 1.
      - A bank takes no row command from the cycle after an ACT to it until the throttles show
        that ACT (the activation lag, Scheduler, section 3.1, and Refresh, RFM and ALERT Back-Off,
        section 4.3).
-     - Top-level ``own_pre_quota`` and ``own_pre_budget`` at several T_RAS values, unit
-       ``hz_prac`` ``act_lag``, unit ``hz_sched`` ``act_lag_hold``, assertions ``a_lag_no_row``,
-       ``a_set_in_lag`` and ``a_act_after_lag``.
+     - Top-level ``own_pre_quota`` at T_RAS 0, 1, 8, 24, 34, 53, 54, 55 and 90 nCK,
+       ``own_pre_budget`` at 1, 24, 40, 55 and 90 nCK, ``prd_determinism`` seeds 11, 2425 and 5515
+       at quota 1, ROT_LEN 1, PRD_PERIOD 896 and T_RAS 47, 24 and 55 with a per-pair service
+       watchdog, unit ``hz_prac`` ``act_lag``, unit ``hz_sched`` ``act_lag_hold`` and
+       ``random_mix``, assertions ``a_lag_no_row``, ``a_set_in_lag`` and ``a_act_after_lag``.

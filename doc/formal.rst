@@ -56,7 +56,8 @@ harness issue stage. ``throttle`` and ``urgent`` are free in every cycle. An ent
 ``starving`` 4 cycles (domain 0) or 7 cycles (domain 1) after enqueue and stays so while it is not
 throttled, as the queue guarantees. An entry is freed by a free input once its column command is
 done. ``hz_sched`` runs with a direction hold time (``MODE_HOLD``) of 4 cycles in place of 16, so
-that the traces of S4 stay short.
+that the traces of S4 stay short. ``i_act_lag`` is tied low, because inside ``hz_sched`` it only
+masks ``i_bank_ready.act`` and ``.pre``, which are free inputs of the harness already.
 
 The harness parameters below set its size. The starvation tasks of section 4.2 use the values of
 the last two columns, ``sched:wait3_cover`` sets ``WAIT_REACH``, and ``sched:head`` and

@@ -695,6 +695,11 @@ current period reaches the domain's ``QUOTA`` issues no further ACT to that bank
 next period starts. The quota that a domain sees therefore depends only on its own ACTs and on the
 grid.
 
+The hold of a pair at its budget or quota starts with the ACT that reaches the limit, at every
+timing setting. From that ACT on, no ACT or PRE charged to the pair is issued to its bank until
+the hold ends, apart from the entries of a streaming long write burst under a budget, so another
+request of the pair never closes the row that the pair's last allowed ACT opened.
+
 A change of ``QUOTA``, ``PHASE`` or ``ROT_LEN`` takes effect for each rank at its first period start
 after the apply. When periodic mode takes effect, quota rules start for each rank at its first
 period start after the apply point. When demand mode takes effect the quota holds end at once

@@ -508,8 +508,11 @@ attacker that sends multi-beat read and write bursts leaves them 0.859 and 0.909
 has weight 8 against the attacker's 1 (seeds 2 and 302), and 0.827 at equal weights (seed 3),
 which is below the 0.85 target. The weight-8 run on nine further seeds (102 to 1002 without 302),
 run by hand, kept 0.859 to 0.943 on eight of them and 0.847 on seed 602, so the target against a
-burst attacker of weight 1 against 8 is not met on every seed. Other budgets were not run on this
-revision.
+burst attacker of weight 1 against 8 is not met on every seed. An attacker of weight 1 against 8
+that keeps many bursts to one row outstanding leaves them 0.806 to 0.927 on seeds 1 to 40
+(``attack_bursts``, seeds 1, 2, 12 and 22 in ``make test`` and the others by hand), below the
+target on 15 of them. The README's known issues give the cost of each part. Other budgets were
+not run on this revision.
 
 5 Reset
 =======

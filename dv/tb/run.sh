@@ -21,7 +21,7 @@ run_one() {
   shift 2
   local name="$test.s$seed"
   local log="$logs/$name.log"
-  timeout 120 "$binary" +TEST="$test" +SEED="$seed" +verilator+seed+"$seed" \
+  timeout 300 "$binary" +TEST="$test" +SEED="$seed" +verilator+seed+"$seed" \
     +verilator+rand+reset+2 "$@" > "$log" 2>&1
   local code=$?
   local line

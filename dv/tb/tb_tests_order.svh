@@ -174,6 +174,26 @@ always @(posedge clk) begin
   end
 end
 
+// Maintenance in one window, for the burst-attacker spread
+longint unsigned attack_maint_start [3][NUM_RANKS];
+
+function automatic void attack_maint_snapshot();
+  for (int r = 0; r < NUM_RANKS; r++) begin
+    attack_maint_start[0][r] = perf_refab[r];
+    attack_maint_start[1][r] = perf_rfmab[r];
+    attack_maint_start[2][r] = perf_idle_rank[r];
+  end
+endfunction
+
+function automatic void attack_maint_print(string name, longint signed length);
+  $display("%s: window cycles %0d..%0d, intervals %0d..%0d, REFab rank 0 %0d rank 1 %0d, RFMab rank 0 %0d rank 1 %0d, idle bus in rank 0 maintenance %0d, rank 1 %0d",
+           name, cycle - length, cycle - 1, (cycle - length - perf_grid_start) / perf_refi(),
+           (cycle - 1 - perf_grid_start) / perf_refi(),
+           perf_refab[0] - attack_maint_start[0][0], perf_refab[1] - attack_maint_start[0][1],
+           perf_rfmab[0] - attack_maint_start[1][0], perf_rfmab[1] - attack_maint_start[1][1],
+           perf_idle_rank[0] - attack_maint_start[2][0], perf_idle_rank[1] - attack_maint_start[2][1]);
+endfunction
+
 task automatic attack_window(longint signed length);
   attack_queued_sum    = 0;
   attack_queued_min    = 0;
@@ -589,7 +609,9 @@ class order_tests;
     perf_victims(int'(window + settle) / 2);
     if (bursts || all_budgets) for (int d = 1; d < 4; d++) fabric.master[d].rd_limit = 16;
     clocks(int'(settle));
+    attack_maint_snapshot();
     perf_window(window);
+    attack_maint_print({name, " unattacked"}, window);
     perf_check_backlog(1, 3, name);
     for (int d = 0; d < NUM_DOMAINS; d++) base[d] = perf_win_rd[d] + perf_win_wr[d];
     base_total = perf_win_sum(1, 3);
@@ -609,7 +631,9 @@ class order_tests;
     clocks(int'(start));
     turns_start = perf_write_turns;
     close_start = perf_write_turns_close;
+    attack_maint_snapshot();
     attack_window(window);
+    attack_maint_print({name, " attacked"}, window);
     perf_check_backlog(0, 3, name);
     for (int d = 0; d < NUM_DOMAINS; d++) attacked[d] = perf_win_rd[d] + perf_win_wr[d];
     attacked_total = perf_win_sum(1, 3);

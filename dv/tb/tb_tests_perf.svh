@@ -103,6 +103,11 @@ longint unsigned perf_write_turns;
 longint unsigned perf_write_turns_close;
 longint signed   perf_write_turn_end;
 
+// Maintenance per rank, and idle bus cycles while one rank is in tRFC1 or tRFM
+longint unsigned perf_refab        [NUM_RANKS];
+longint unsigned perf_rfmab        [NUM_RANKS];
+longint unsigned perf_idle_rank    [NUM_RANKS];
+
 // Read return per ID
 perf_ar_t        perf_ar_order     [NUM_IDS]                                          [$];
 longint signed   perf_id_last_r    [NUM_IDS];
@@ -166,6 +171,11 @@ function automatic void perf_clear();
   perf_write_turns_close = 0;
   perf_write_turn_end = -1;
   for (int r = 0; r < NUM_RANKS; r++) perf_rank_busy_end[r] = -1;
+  for (int r = 0; r < NUM_RANKS; r++) begin
+    perf_refab[r]     = 0;
+    perf_rfmab[r]     = 0;
+    perf_idle_rank[r] = 0;
+  end
 endfunction
 
 initial perf_clear();
@@ -471,6 +481,10 @@ function automatic void perf_classify_bus();
   if (cmd1_valid && (cmd_e'(cmd1_type) == CMD_REFAB)) begin
     perf_rank_busy_end[cmd1_rank] = cycle + perf_cycles_of(cfg_timing.t_rfc1);
   end
+  if (cmd1_valid && (cmd_e'(cmd1_type) == CMD_REFAB || cmd_e'(cmd1_type) == CMD_RFMAB)) begin
+    if (cmd_e'(cmd1_type) == CMD_REFAB) perf_refab[cmd1_rank]++;
+    else perf_rfmab[cmd1_rank]++;
+  end
   if (cmd1_valid && (cmd_e'(cmd1_type) == CMD_REFSB)) begin
     perf_rank_busy_end[cmd1_rank] = cycle + perf_cycles_of(cfg_timing.t_rfcsb);
   end
@@ -504,6 +518,7 @@ function automatic void perf_classify_bus();
   perf_bus_idle++;
   if (perf_alert_low_end >= cycle) perf_idle_episode++;
   else if (perf_rank_busy_end[0] >= cycle || perf_rank_busy_end[1] >= cycle) perf_idle_refresh++;
+  for (int r = 0; r < NUM_RANKS; r++) if (perf_rank_busy_end[r] >= cycle) perf_idle_rank[r]++;
 endfunction
 
 // =============================================================================

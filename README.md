@@ -125,7 +125,7 @@ Synthesis and layout rows name the revision whose RTL they hold.
 | The same with the burst attacker at equal weights | not met with 0.827 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 3 | eef0f33 |
 | The same without a budget | 0.867 single reads, not met with 0.827 for bursts | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_nobudget` seeds 1, 2 | eef0f33 |
 | The attacker's requests spread over rows and banks instead | 0.921 single reads, 0.925 bursts at weight 1 against 8, 0.853 bursts at equal weights | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_spread` seeds 1 to 3 | eef0f33 |
-| The same with an attacker of weight 1 against 8 that keeps many bursts to one row outstanding (FIXED 64-byte and INCR 16-byte beats, reads and writes) | 0.895 and 0.887 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `attack_bursts` seeds 1, 2 | eef0f33 |
+| The same with an attacker of weight 1 against 8 that keeps many bursts to one row outstanding (FIXED 64-byte and INCR 16-byte beats, reads and writes) | not met: 0.806 to 0.927 on seeds 1 to 40, median 0.861, below 0.85 on 15 of them, lowest 0.806 on seeds 12 and 22 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `attack_bursts` seeds 1, 2, 12, 22; seeds 1 to 40 of the same run by hand | REV_BURSTS |
 | The same with the single-read hammer at equal weights while the attacker keeps eight writes to other rows of its bank queued | 0.927 to 0.938 on seeds 1 to 6 and 0.924 to 0.940 on seeds 7 to 16; with budget 16 for every domain, T_RFM 980 and 16 reads outstanding per victim, 0.936 to 0.949 on seeds 11 to 16 and 0.933 to 0.950 on seeds 21 to 40 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `attack_writes` seeds 1 to 6 and 11 to 16 (`+ATTACK_ALL_BUDGETS`); seeds 7 to 16 and 21 to 40 (`+ATTACK_ALL_BUDGETS`) of the same runs by hand | eef0f33 |
 | The same with the attacker's eight writes to new rows of one, two, four or eight banks of the other rank instead | 0.888 and 0.865 at one and two banks, not met with 0.845 and 0.819 at four and eight banks; with victims of weight 8 against 1, 0.936 and 0.854 at four and eight banks, and 0.881 to 0.939 on eight further seeds | at least 0.85 of their bandwidth with the attacker idle | `make test`, `attack_writes_spread` seeds 1, 2, 4, 8, 104, 108; seeds 204 to 504 (four banks) and 208 to 508 (eight banks) with `+VICTIM_WEIGHT=8` by hand | eef0f33 |
 | Share of two backlogged domains with weights 3:1 and a blocked write | 2.908 | 2.7 to 3.3 | `make test`, `shares_3to1` seeds 1, 2 | eef0f33 |
@@ -190,14 +190,15 @@ of the suite fails on.
   checks every head with that charge to depth 30. The per-entry DRAM terms of the full-size bound
   rest on that argument and on `a_starve_bound` in simulation, not on a proof.
 - The other domains keep less than the target of 0.85 of their unattacked bandwidth in the
-  following hammer runs (Measured results). `attack_writes_spread` seeds 4 and 8 fail `make test`
-  and are listed in `dv/known_issues.txt`. `hammer_budget` seed 3 and `hammer_nobudget` seed 2
+  following hammer runs (Measured results). `attack_writes_spread` seeds 4 and 8 and
+  `attack_bursts` seeds 12 and 22 fail `make test` and are listed in `dv/known_issues.txt`. `hammer_budget` seed 3 and `hammer_nobudget` seed 2
   print their figure without the target check, as runs that the specification only reports, and
   `hammer_budget` seed 602 fails when run by hand.
 
   | Attacker | Kept | Run |
   |---|---|---|
   | Single reads at equal weights, budget 16, with eight writes to new rows of four or eight banks of the other rank queued | 0.845 and 0.819 | `make test`, `attack_writes_spread` seeds 4, 8 |
+  | Many bursts to one row outstanding, weight 1 against 8, budget 16 | 0.806 to 0.927 on seeds 1 to 40, below 0.85 on 15 of them | `make test`, `attack_bursts` seeds 12, 22 (0.806 each); the other seeds by hand |
   | Bursts, weight 1 against 8, budget 16 | 0.847 | `hammer_budget` seed 602 with `+DRAM_ALERT_TH=64 +DRAM_TRFM_NS=350 +ATTACK=burst +VICTIM_WEIGHT=8`, outside `make test` |
   | Bursts, equal weights, budget 16 | 0.827 | `make test`, `hammer_budget` seed 3 |
   | Bursts, no budget | 0.827 | `make test`, `hammer_nobudget` seed 2 |
@@ -210,9 +211,17 @@ of the suite fails on.
   specification runs the burst attacker, the debt spaces the turns further apart, and the same
   attacker leaves them 0.854 to 0.939 on ten seeds (Measured results).
 
-  The unattacked bandwidth of `attack_bursts` is lower than that of the other hammer runs (0.791
-  of the bus against 0.83), because the cap of 8 row hits ahead of a waiting miss (Scheduler,
-  section 3.1) also closes the victims' own rows, so part of its ratio comes from a lower baseline.
+  Against the bursts to one row the attacker costs the other domains 0.12 of the bus on every
+  seed (standard deviation 0.007). Its own data beats take 0.071, which is 9.2 percent of the
+  column commands against a weight share of 4 percent, because the column pick is work conserving
+  and the attacker's open row nearly always has a hit. Its 44 write-cap turns per window take
+  0.023 in direction switches, its one or two ALERT episodes 0.008 and other idle time 0.019. With
+  the same number of refreshes in both windows this leaves the victims 0.855 on average, 0.830 to
+  0.877. The rest of the spread is refresh. While the readers are backlogged on both ranks,
+  refresh runs in trains of 17 or 18 REFab every 9 to 12 intervals, as one rank reaches its
+  postponement limit and the other pulls in, so a window of 16 intervals holds 18 to 42 REFab and
+  each costs the readers about 0.0026 of the bus. Seeds 12 and 22 have 20 REFab in the
+  unattacked window and 35 and 30 in the attacked one. The test prints both counts.
 - A starving head is kept until its column command is granted, so an older entry that starts
   starving while a head is held waits for that head. Service among starving entries is in the
   order in which they are seen starving, not strictly oldest first.
