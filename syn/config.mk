@@ -43,6 +43,13 @@ export GDS_ALLOW_EMPTY     = fake.*
 # buffers that the repair may insert.
 export HOLD_SLACK_MARGIN   = 5
 
+# The write address and data pins of the count RAM macros in hz_prac need the
+# macros' 50 ps of hold. With 5 ps to spare in clock tree synthesis, the routed
+# layout ended 3.6 ps short on them at the fast corner.
+ifeq ($(HZ_UNIT),hz_prac)
+export HOLD_SLACK_MARGIN   = 15
+endif
+
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.55
 
