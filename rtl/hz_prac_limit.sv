@@ -5,7 +5,10 @@
 module hz_prac_limit
   import hz_pkg::*;
   import hz_refresh_pkg::*;
-(
+#(
+    // Drive o_act_lag, which one limit unit gives for both
+    parameter bit ACT_LAG = 1'b1
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -31,7 +34,7 @@ module hz_prac_limit
     output domain_t                               o_set_domain,
     output bank_idx_t                             o_set_bank,
 
-    // Banks with an activation whose set pulse has not been sent yet
+    // Banks from the cycle after an ACT up to the cycle of its set pulse
     output logic      [            NUM_BANKS-1:0] o_act_lag
 );
 
@@ -83,19 +86,16 @@ module hz_prac_limit
   // Set pulse
   // ===========================================================================
   logic      set_valid_r;
-  logic      done_valid_r;
   domain_t   set_domain_r;
   bank_idx_t set_bank_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       set_valid_r  <= 1'b0;
-      done_valid_r <= 1'b0;
       set_domain_r <= '0;
       set_bank_r   <= '0;
     end else begin
       set_valid_r  <= reach;
-      done_valid_r <= upd_valid;
       set_domain_r <= upd_domain;
       set_bank_r   <= upd_bank;
     end
@@ -107,23 +107,33 @@ module hz_prac_limit
   // A bank is in the lag from the cycle after its ACT up to the cycle of that
   // ACT's set pulse. The queue entries show a throttle one cycle after the
   // pulse, so these are the cycles in which a pair at its limit is not held yet.
-  logic [NUM_BANKS-1:0] act_lag_r;
-  logic [NUM_BANKS-1:0] act_dec;
-  logic [NUM_BANKS-1:0] done_dec;
+  logic [NUM_BANKS-1:0] act_lag;
 
-  assign act_dec  = {NUM_BANKS{i_act_valid}} & (NUM_BANKS'(1'b1) << i_act_bank);
-  assign done_dec = {NUM_BANKS{done_valid_r}} & (NUM_BANKS'(1'b1) << set_bank_r);
+  if (ACT_LAG) begin : g_lag
+    logic                 done_valid_r;
+    logic [NUM_BANKS-1:0] act_lag_r;
+    logic [NUM_BANKS-1:0] act_dec;
+    logic [NUM_BANKS-1:0] done_dec;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      act_lag_r <= '0;
-    end else begin
-      act_lag_r <= (act_lag_r & ~done_dec) | act_dec;
+    assign act_dec  = {NUM_BANKS{i_act_valid}} & (NUM_BANKS'(1'b1) << i_act_bank);
+    assign done_dec = {NUM_BANKS{done_valid_r}} & (NUM_BANKS'(1'b1) << set_bank_r);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        done_valid_r <= 1'b0;
+        act_lag_r    <= '0;
+      end else begin
+        done_valid_r <= upd_valid;
+        act_lag_r    <= (act_lag_r & ~done_dec) | act_dec;
+      end
     end
+
+    assign act_lag = act_lag_r;
+  end else begin : g_no_lag
+    assign act_lag = '0;
   end
 
-  assign o_act_lag = act_lag_r;
-
+  assign o_act_lag    = act_lag;
   assign o_at         = at;
   assign o_set_valid  = set_valid_r;
   assign o_set_domain = set_domain_r;
@@ -139,10 +149,12 @@ module hz_prac_limit
   }]);
   a_set_after_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) set_valid_r |-> $past(upd_valid));
-  a_set_in_lag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) set_valid_r |-> act_lag_r[set_bank_r]);
-  a_act_after_lag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_act_valid |-> !act_lag_r[i_act_bank]);
+  if (ACT_LAG) begin : g_lag_check
+    a_set_in_lag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) set_valid_r |-> act_lag[set_bank_r]);
+    a_act_after_lag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_act_valid |-> !act_lag[i_act_bank]);
+  end
 `endif
 
 endmodule

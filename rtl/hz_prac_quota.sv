@@ -139,7 +139,9 @@ module hz_prac_quota
 
   // Counts are compared one cycle after their write, against the quota the
   // rank took at the start of the period of that write
-  hz_prac_limit u_limit (
+  hz_prac_limit #(
+      .ACT_LAG(1'b0)
+  ) u_limit (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_act_valid  (i_act_valid),
