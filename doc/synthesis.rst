@@ -172,8 +172,10 @@ violation, and the setup and hold slack at 350 MHz are non-negative at the slow 
 (``BC``) corners, with the extracted parasitics of ``6_final.spef``.
 
 Hold is repaired with 5 ps to spare (``HOLD_SLACK_MARGIN``), because repair to zero once left the
-fast corner a fraction of a picosecond short. ``hz_sched`` uses larger clock sink clusters, which
-shorten its tree. ``hz_dfi_if`` has 3,651 pins, which do not fit the perimeter of the die that the
+fast corner a fraction of a picosecond short. ``hz_prac`` repairs with 15 ps to spare, because with
+5 ps its routed layout ended 3.6 ps short at ``BC`` on the write address and data pins of the
+count RAM macros, which need the macros' 50 ps of hold. ``hz_sched`` uses larger clock sink
+clusters, which shorten its tree. ``hz_dfi_if`` has 3,651 pins, which do not fit the perimeter of the die that the
 default utilization of 40 percent gives (1,708 pin positions), so it is laid out at 8 percent
 with the clock sink clusters of ``hz_sched``. ``hz_axi_front`` may use the platform's hold buffer
 ``HB4xp67``, keeps its port buffers at ``BUFx2`` and leaves the overflows of global routing to the
