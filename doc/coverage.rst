@@ -107,17 +107,17 @@ first.
 4 Results
 =========
 
-The figures below come from ``make test`` and ``make coverage`` of revision eef0f33, run by
-``.ci/run`` on a clean clone on an 8-core machine. The run contains every unit and top-level test
-of the suite (680 runs). The unit tests of ``hz_bank_timing`` run without coverage (section 1), and
+The figures below come from ``make test`` and ``make coverage`` of revision 0b98989, run by
+``.ci/run`` on a clean clone on five cores of an 8-core machine. The run contains every unit and top-level test
+of the suite (703 runs). The unit tests of ``hz_bank_timing`` run without coverage (section 1), and
 so do the top-level tests of the small build, whose RTL is the same. The following table gives the
 result of ``scripts/coverage.py`` on the merged file.
 
 =================  ==========  ===========  ============  =======
 Measure            Hit         Total        Excluded      Result
 =================  ==========  ===========  ============  =======
-RTL line points    585         591          76            99.0 %
-RTL branch points  765         774          98            98.8 %
+RTL line points    586         592          76            99.0 %
+RTL branch points  767         776          98            98.8 %
 Cover points       42          42           none          100 %
 =================  ==========  ===========  ============  =======
 

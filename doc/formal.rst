@@ -225,22 +225,22 @@ from reset.
 ==========================  =======================  ================  =========  ========  ========
 Task                        Properties               Engine            Depth      Result    Time (s)
 ==========================  =======================  ================  =========  ========  ========
-``sched:head_charge``       S6, default harness      abc scorr, bmc3   30         pass      332
-``sched:wait3``             S4, 2 R 1 W, bound 56    abc scorr, bmc3   64         pass      554
-``alert_rfm:cover``         reachability             smtbmc yices      40         pass      179
-``sched:wait3_cover``       a wait of 55 cycles      abc scorr, bmc3   64         not       1289
+``sched:head_charge``       S6, default harness      abc scorr, bmc3   30         pass      719
+``sched:wait3``             S4, 2 R 1 W, bound 56    abc scorr, bmc3   64         pass      1211
+``alert_rfm:cover``         reachability             smtbmc yices      40         pass      188
+``sched:wait3_cover``       a wait of 55 cycles      abc scorr, bmc3   64         not       1399
                                                                                   reached
-``alert_rfm:bmc_free``      F1, F2, F3, B free       abc scorr, bmc3   40         pass      109
-``sched:wait``              S4, 1 R 1 W, bound 38    abc scorr, pdr    unbounded  pass      393
-``sched:prove``             S1, S2, S3               abc scorr, pdr    unbounded  pass      45
-``sched:head``              S5, default harness      abc scorr, bmc3   step 27    fail      243
-``sched:wait_reach``        S4, 1 R 1 W, bound 20    abc scorr, pdr    step 53    fail as   63
+``alert_rfm:bmc_free``      F1, F2, F3, B free       abc scorr, bmc3   40         pass      75
+``sched:wait``              S4, 1 R 1 W, bound 38    abc scorr, pdr    unbounded  pass      260
+``sched:prove``             S1, S2, S3               abc scorr, pdr    unbounded  pass      32
+``sched:head``              S5, default harness      abc scorr, bmc3   step 27    fail      151
+``sched:wait_reach``        S4, 1 R 1 W, bound 20    abc scorr, pdr    step 30    fail as   18
                                                                                   expected
 ==========================  =======================  ================  =========  ========  ========
 
-Every row is from the run of ``.ci/run`` on a clean clone of revision eef0f33, with three jobs
-beside the other CI stages on an 8-core machine. The harness simulations of section 5 passed in
-the same run (``alert_rfm`` 85 s, ``sched`` 174 s). The scheduler harness ties
+Every row is from the run of ``.ci/run`` on a clean clone of revision 0b98989, with three jobs
+beside the other CI stages on five cores of an 8-core machine that also ran three layout runs. The
+harness simulations of section 5 passed in the same run (``alert_rfm`` 36 s, ``sched`` 82 s). The scheduler harness ties
 the timing input of ``a_starve_bound`` to the reset timing set.
 
 The bank list of the scheduler harness is built from the field widths of ``hz_pkg`` in this

@@ -503,7 +503,7 @@ serves both.
 
 The recommended budget is 16 activations per bank per interval. With it, a domain that hammers one
 row with single reads at threshold 64 and 350 ns RFM service leaves the other three domains 0.893
-of their unattacked bandwidth (``make test``, ``hammer_budget`` seed 1, revision eef0f33). An
+of their unattacked bandwidth (``make test``, ``hammer_budget`` seed 1, revision 0b98989). An
 attacker that sends multi-beat read and write bursts leaves them 0.859 and 0.909 when each victim
 has weight 8 against the attacker's 1 (seeds 2 and 302), and 0.827 at equal weights (seed 3),
 which is below the 0.85 target. The weight-8 run on nine further seeds (102 to 1002 without 302),
@@ -861,7 +861,7 @@ tRFC1, tRFCsb, tRREFD (REFsb to REFsb and to ACT) and tRFM. The traffic stub of
 fourth cycle after it is on the bus, as the scheduler does. Every run also
 carries the assertions of the units, ``a_rank_alert_bound`` included. The
 results below were taken with seeds 1 and 2 (``make unit-hz_refresh``, ``make
-unit-hz_prac``) in ``make test`` of revision eef0f33, all passing. The testbench of
+unit-hz_prac``) in ``make test`` of revision 0b98989, all passing. The testbench of
 ``hz_prac`` does not contain ``hz_refresh``.
 
 =========================  ===================================================================
@@ -927,6 +927,11 @@ t_quota_edge               Periodic mode live in a start cycle of rank 0 and one
                            after one, demand mode ending quota rules at once, over flag
                            two cycles after a quota change in both directions, quota
                            change in a start cycle, with the model of ``t_quota``
+act_lag                    ACTs back to back to different banks and domains, in interval
+                           start and period restart cycles, with budgets and quotas
+                           reached; ``o_act_lag`` checked in every cycle of every test
+                           against a model of section 4.3, every set pulse in the last
+                           cycle of its bank's lag
 =========================  ===================================================================
 
 9 Limitations
@@ -960,8 +965,8 @@ cycles before it for the switch to periodic mode, and not every pair of stop
 bound and offset is run.
 
 The heavy-hitter pipeline of the full size has been timed only before
-placement. ``hz_prac`` meets the clock with +1,472.3 ps in the full-size
-synthesis of revision 0358537 (Synthesis and timing, section 2), and the small
+placement. ``hz_prac`` meets the clock with +1,557.5 ps in the full-size
+synthesis of revision 4e4651a (Synthesis and timing, section 2), and the small
 build of ``hz_prac`` passed its layout checks on the final RTL (Synthesis and
 timing, section 4.3). An earlier standalone Yosys and OpenSTA run of ``hz_prac_hh`` at the slow
 corner, with no buffer insertion, showed 0.70 ns of logic after the bank select

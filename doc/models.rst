@@ -270,7 +270,7 @@ changes as well. ``prd_switch_demand``, ``prd_switch_periodic``, ``prd_mode_traf
 ``quota_switch_p2d``, ``quota_switch_d2p`` and ``quota_mode_traffic`` compare every counter with the
 model, besides their own checks of STALL, EPISODE and RFM against the specification.
 
-The following table gives the top-level runs of the model in ``make test`` of revision eef0f33,
+The following table gives the top-level runs of the model in ``make test`` of revision 0b98989,
 run by ``.ci/run``, every seed of each list.
 
 ======================  ====  ==================================================================
@@ -283,10 +283,11 @@ Test list               Runs  Result
 ``tests_limits.list``   14    All pass
 ``tests_maint.list``    26    All pass
 ``tests_mix.list``      15    All pass
-``tests_order.list``    25    ``attack_writes_spread`` seeds 4 and 8 fail as listed in
-                              ``dv/known_issues.txt``, the others pass
+``tests_order.list``    27    ``attack_bursts`` seeds 12 and 22 and ``attack_writes_spread``
+                              seeds 4 and 8 fail as listed in ``dv/known_issues.txt``, the
+                              others pass
 ``tests_perf.list``     43    All pass
-``tests_prd.list``      26    All pass
+``tests_prd.list``      43    All pass
 ``tests_quota.list``    6     All pass
 ``small_build.list``    3     All pass, on the small build
 ======================  ====  ==================================================================
@@ -363,7 +364,7 @@ in periodic mode, with phase 0 in period 0 of each rank as the Hazelton-DMC inte
 section 6.7, gives it. In the period that holds an apply it accepts an ACT that meets either the old
 or the new quota and phase, and any ACT when the apply switches to periodic mode.
 
-The following table gives the results in ``make test`` of revision eef0f33, run by ``.ci/run``
+The following table gives the results in ``make test`` of revision 0b98989, run by ``.ci/run``
 with coverage beside the rest of the suite. ``mix_weight_zero`` first stopped on the assertion
 ``a_credit_weight`` of ``hz_sched_elig`` in the cycle in which a weight of 0 went live, because the
 domain kept its credit. A weight set to 0 now drops the credit (Scheduler, section 6).

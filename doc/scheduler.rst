@@ -764,7 +764,7 @@ Maintenance commands on the issued bus and ``i_interval_start`` are not driven b
 9 Implementation
 ================
 
-``make synth`` of revision 0358537, whose RTL differs from the final only in comments, gives
+``make synth`` of revision 4e4651a, the final RTL, gives
 ``hz_sched`` 4,572 registers and +529.6 ps of worst register slack at the slow corner before
 placement (Synthesis and timing, section 2). The head register and the kept banks of stage 2
 (section 7.1) are kept off the pick paths of stage 2, which read the kept banks from registers with

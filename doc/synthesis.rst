@@ -47,25 +47,25 @@ check and not sign-off.
 2 Full-size synthesis
 =====================
 
-``make synth`` of revision 0358537, whose RTL differs from the final only in comments, gave
-760,190 cells, of which 50,090 are flip-flops and 23 are register-file macros, and every unit meets
-the clock at the slow corner before placement. Synthesis took 65 minutes beside two layout runs and
-``.ci/run``, with a peak of 2.9 GB. The worst path of the whole design, ports included, has +454.4
-ps of slack and ends at ``o_wr_domain_full`` of ``hz_axi_front``. The following table gives the
-registers and the worst register slack of each unit, beside the figures of revision 8c69ccd, which
-lacks the direction rules of the write turns (Scheduler, section 5). Only ``hz_sched`` differs in
-RTL between the two, and the other units differ only by the run of the synthesis tool.
+``make synth`` of revision 4e4651a, the final RTL, gave 760,631 cells, of which 50,155 are
+flip-flops and 23 are register-file macros, and every unit meets the clock at the slow corner
+before placement. Synthesis took 57 minutes beside three layout runs. The worst path of the whole
+design, ports included, has +454.4 ps of slack and ends at ``o_wr_domain_full`` of
+``hz_axi_front``. The following table gives the registers and the worst register slack of each
+unit, beside the figures of revision 0358537, which lacks the activation lag (Scheduler, section
+3.1). Only ``hz_prac`` and ``hz_sched`` differ in RTL between the two, and the other units differ
+only by the run of the synthesis tool. The 65 new registers of ``hz_prac`` hold the lag.
 
 ==================  =========  ==========  ==========
-Unit                Registers  0358537     8c69ccd
+Unit                Registers  4e4651a     0358537
 ==================  =========  ==========  ==========
-``hz_axi_front``    9,821      +454.4      +445.3
-``hz_req_queue``    12,343     +512.1      +512.5
-``hz_bank_timing``  5,237      +1,210.7    +1,167.5
-``hz_sched``        4,572      +529.6      +486.5
+``hz_axi_front``    9,821      +454.4      +454.4
+``hz_req_queue``    12,343     +512.1      +512.1
+``hz_bank_timing``  5,237      +1,168.5    +1,210.7
+``hz_sched``        4,572      +529.6      +529.6
 ``hz_dfi_if``       1,173      +1,874.3    +1,874.3
-``hz_refresh``      1,063      +973.9      +966.2
-``hz_prac``         8,245      +1,472.3    +1,478.5
+``hz_refresh``      1,063      +973.9      +973.9
+``hz_prac``         8,310      +1,557.5    +1,472.3
 ``hz_csr``          7,659      +1,257.0    +1,257.0
 ==================  =========  ==========  ==========
 
@@ -129,8 +129,8 @@ hold 16 and 8 entries, the saturated caps and watermarks act as their register v
 the write-cap trigger of the scheduler are set. The unit runs ``hz_axi_front_small`` and
 ``hz_csr_small`` of ``make test`` check the front end and the register file on the small build.
 
-The small build of revision 0358537, synthesized by the first step of ``make pnr``, has 160,182
-cells, of which 17,241 are flip-flops and 29 are register-file macros. Its timing is that of the
+The small build of revision 4e4651a, synthesized by the first step of ``make pnr``, has 160,501
+cells, of which 17,250 are flip-flops and 29 are register-file macros. Its timing is that of the
 placed whole build in section 4.3, which includes the paths between units.
 
 The small build is still more than three times the 40,000 cells that one layout run can take
@@ -336,26 +336,26 @@ The runs were made with the flow commands of ``syn/run_pnr.sh`` on a copy of the
 with two or three threads each, up to five runs at a time beside ``.ci/run`` on the machine's
 eight cores and 23 GB.
 
-The placement step on the whole small build of revision 0358537, whose RTL differs from the final
-only in comments, passed
+The placement step on the whole small build of revision 4e4651a, the final RTL, passed
 ``scripts/check_pnr.py --placed``. The following table gives its figures, with placement
 parasitics and the propagated clock after clock tree synthesis.
 
 =================================  ==================
 Check                              Whole small build
 =================================  ==================
-Revision                           0358537
-Cells after synthesis              160,182
-Hold buffers of clock tree step    9,159
-Setup slack, slow corner (WC)      +4.4 ps
-Hold slack, slow corner (WC)       +19.3 ps
-Setup slack, fast corner (BC)      +708.3 ps
-Hold slack, fast corner (BC)       +2.7 ps
+Revision                           4e4651a
+Cells after synthesis              160,501
+Hold buffers of clock tree step    8,562
+Setup slack, slow corner (WC)      +6.9 ps
+Hold slack, slow corner (WC)       +22.5 ps
+Setup slack, fast corner (BC)      +724.3 ps
+Hold slack, fast corner (BC)       +2.5 ps
 =================================  ==================
 
-The worst setup path runs from the input port ``i_axi_awuser`` through the AW admission logic of
+The worst setup path runs from the input port ``i_axi_awlen`` through the AW admission logic of
 ``hz_axi_front`` to the output port ``o_axi_awready``, within the 600 ps port budgets of the top.
-The worst hold paths end at the data inputs of the read data buffer macros. This step stops
+The worst hold paths end at the read data registers of ``hz_dfi_if`` ahead of the read data
+buffer. This step stops
 after clock tree synthesis, so its wires are estimates from placement and it has no routing check.
 
 The following table gives the unit layouts on the final RTL that passed every check of
@@ -364,20 +364,21 @@ The following table gives the unit layouts on the final RTL that passed every ch
 =================================  ================  ================  ================  ================
 Check                              ``hz_refresh``    ``hz_prac``       ``hz_sched``      ``hz_csr``
 =================================  ================  ================  ================  ================
-Revision                           8c69ccd           8c69ccd           0358537           60230b6
-Cells after synthesis              4,779             11,953            18,037            28,289
-Hold buffers of clock tree step    52                543               14                907
-Signal nets routed                 4,918 of 4,918    12,788 of 12,788  18,621 of 18,621  28,387 of 28,387
+Revision                           8c69ccd           4e4651a           401674b           60230b6
+Cells after synthesis              4,779             11,967            17,950            28,289
+Hold buffers of clock tree step    52                1,112             40                907
+Signal nets routed                 4,918 of 4,918    13,384 of 13,384  18,659 of 18,659  28,387 of 28,387
 Router DRC violations              0                 0                 0                 0
-Setup slack, slow corner (WC)      +359.0 ps         +1,067.6 ps       +257.1 ps         +696.2 ps
-Hold slack, slow corner (WC)       +27.5 ps          +19.9 ps          +27.3 ps          +26.5 ps
-Setup slack, fast corner (BC)      +1,351.5 ps       +1,332.9 ps       +1,307.4 ps       +1,363.3 ps
-Hold slack, fast corner (BC)       +4.1 ps           +1.0 ps           +5.0 ps           +5.5 ps
+Setup slack, slow corner (WC)      +359.0 ps         +1,045.6 ps       +277.8 ps         +696.2 ps
+Hold slack, slow corner (WC)       +27.5 ps          +24.6 ps          +26.7 ps          +26.5 ps
+Setup slack, fast corner (BC)      +1,351.5 ps       +1,308.3 ps       +1,309.8 ps       +1,363.3 ps
+Hold slack, fast corner (BC)       +4.1 ps           +10.5 ps          +2.6 ps           +5.5 ps
 =================================  ================  ================  ================  ================
 
-The RTL of ``hz_refresh``, ``hz_prac`` and ``hz_req_queue`` is the same in revision 8c69ccd as in
-the final RTL, that of ``hz_csr`` and of the packages it uses is the same in revision 60230b6, and
-that of ``hz_sched`` in revision 0358537 differs from the final only in comments. ``hz_dfi_if`` and ``hz_bank_timing``, whose RTL has not changed since, keep their layouts of
+The RTL of ``hz_refresh`` and ``hz_req_queue`` is the same in revision 8c69ccd as in the final
+RTL, that of ``hz_csr`` and of the packages it uses is the same in revision 60230b6, and that of
+``hz_sched`` and its packages is the same in revision 401674b. ``hz_prac`` was laid out on the
+final RTL. Neither of the two new layouts is an ECO, and no ECO or metal-change script exists. ``hz_dfi_if`` and ``hz_bank_timing``, whose RTL has not changed since, keep their layouts of
 revisions 87e1c12 and 586b792, which passed the same checks. ``hz_bank_timing`` was laid out with
 an earlier input delay constraint and was timed again with ``syn/signoff.tcl`` after reading the
 current ``syn/constraint.sdc``.
@@ -408,7 +409,7 @@ hold in clock tree synthesis and stopped in global routing (section 4.2).
 4.4 Netlist simulation
 ----------------------
 
-Both checks of ``syn/gate_sim.sh`` passed on the small-build netlist of revision 0358537, whose RTL
-differs from the final only in comments. Every control output was known in all 64 cycles after reset from X in
+Both checks of ``syn/gate_sim.sh`` passed on the small-build netlist of revision 4e4651a, the
+final RTL. Every control output was known in all 64 cycles after reset from X in
 Icarus, and ``single_rw`` passed in Verilator on the same netlist. The checks ran as the first
 step of ``make pnr``, run with the same commands on a copy of that revision.

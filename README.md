@@ -109,42 +109,45 @@ background and then calls `make lint`, `make elab`, `make test`, `make coverage`
 
 Each row of the following table gives one measured figure, the target of the requirements, the
 make target that measured it and the revision it was measured on. The figures of `make test` are
-those of the run of `.ci/run` on a clean clone of revision eef0f33, whose RTL and tests are those of
-this revision. Runs by hand used the simulation binary of `make test`, built without coverage, of
-revision d92b72b, whose RTL and test code are those of this revision but for the per-rank ALERT
-check of the DRAM model and the shared wait check of `write_stream`, neither of which those runs
-failed on.
+those of the run of `.ci/run` on a clean clone of revision 0b98989, whose RTL and tests are those of
+this revision. Runs by hand used the simulation binary of `make test`, built without coverage.
+Those of `attack_bursts` seeds 1 to 40 used revision 3c548cc, whose RTL differs from this revision
+only in the 65 unloaded registers of the quota unit's lag, and gave the same figure on every seed
+as revision a46b04d, which lacks the activation lag. The other runs by hand used revision d92b72b,
+which lacks the activation lag, the per-rank ALERT check of the DRAM model and the shared wait
+check of `write_stream`. Every figure of `make test` in the table is the same on revisions eef0f33
+and 0b98989, before and after the activation lag.
 Synthesis and layout rows name the revision whose RTL they hold.
 
 | Figure | Value | Target | Make target | Revision |
 |---|---|---|---|---|
-| Data-bus utilization, random 64-byte reads from four domains | 0.857 and 0.868 | at least 0.70 | `make test`, `util_random4` seeds 1, 2 | eef0f33 |
-| Row hits across bank groups | 1.00 column command and 1.00 R beat per cycle | one column command and one R beat per cycle | `make test`, `throughput` | eef0f33 |
-| Other domains' bandwidth under a single-row hammer by single reads, threshold 64, 350 ns RFM, budget 16, equal weights | 0.893 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 1 | eef0f33 |
-| The same with a throttled burst attacker (multi-beat reads and writes) of weight 1 against 8 for each victim | 0.859 on seed 2, 0.909 on seed 302, 0.859 to 0.943 on eight further seeds, not met on seed 602 with 0.847 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seeds 2, 302; seeds 102 to 1002 of the same run (`+ATTACK=burst +VICTIM_WEIGHT=8`) by hand | eef0f33 |
-| The same with the burst attacker at equal weights | not met with 0.827 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 3 | eef0f33 |
-| The same without a budget | 0.867 single reads, not met with 0.827 for bursts | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_nobudget` seeds 1, 2 | eef0f33 |
-| The attacker's requests spread over rows and banks instead | 0.921 single reads, 0.925 bursts at weight 1 against 8, 0.853 bursts at equal weights | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_spread` seeds 1 to 3 | eef0f33 |
-| The same with an attacker of weight 1 against 8 that keeps many bursts to one row outstanding (FIXED 64-byte and INCR 16-byte beats, reads and writes) | not met: 0.806 to 0.927 on seeds 1 to 40, median 0.861, below 0.85 on 15 of them, lowest 0.806 on seeds 12 and 22 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `attack_bursts` seeds 1, 2, 12, 22; seeds 1 to 40 of the same run by hand | REV_BURSTS |
-| The same with the single-read hammer at equal weights while the attacker keeps eight writes to other rows of its bank queued | 0.927 to 0.938 on seeds 1 to 6 and 0.924 to 0.940 on seeds 7 to 16; with budget 16 for every domain, T_RFM 980 and 16 reads outstanding per victim, 0.936 to 0.949 on seeds 11 to 16 and 0.933 to 0.950 on seeds 21 to 40 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `attack_writes` seeds 1 to 6 and 11 to 16 (`+ATTACK_ALL_BUDGETS`); seeds 7 to 16 and 21 to 40 (`+ATTACK_ALL_BUDGETS`) of the same runs by hand | eef0f33 |
-| The same with the attacker's eight writes to new rows of one, two, four or eight banks of the other rank instead | 0.888 and 0.865 at one and two banks, not met with 0.845 and 0.819 at four and eight banks; with victims of weight 8 against 1, 0.936 and 0.854 at four and eight banks, and 0.881 to 0.939 on eight further seeds | at least 0.85 of their bandwidth with the attacker idle | `make test`, `attack_writes_spread` seeds 1, 2, 4, 8, 104, 108; seeds 204 to 504 (four banks) and 208 to 508 (eight banks) with `+VICTIM_WEIGHT=8` by hand | eef0f33 |
-| Share of two backlogged domains with weights 3:1 and a blocked write | 2.908 | 2.7 to 3.3 | `make test`, `shares_3to1` seeds 1, 2 | eef0f33 |
-| Worst wait of a row-miss reader with threshold 256 beside row-hit streams | 275 to 309 cycles | within its bound of 6533 unblocked cycles (Scheduler, section 7.2) | `make test`, `starve_rowhit` seeds 1 to 6 | eef0f33 |
-| Write bandwidth of a domain streaming writes at its write cap beside three random readers (reported only) | 0.027 to 0.029 of the bus, W stalled 73 to 80 cycles after its AW was taken | none | `make test`, `write_stream` seeds 1 to 6 | eef0f33 |
-| Worst write wait of that domain | 285 to 380 cycles | below its threshold of 1024, at most 512 in the test | `make test`, `write_stream` seeds 1 to 6 | eef0f33 |
-| Worst write wait of a domain at its write cap that writes new rows of banks held open by other domains' read hits | 358 cycles | below its threshold of 1024, at most 512 in the test | `make test`, `write_cap_rowhit` seeds 1, 2 | eef0f33 |
-| First RFM after ALERT in demand mode, stop bound 34, per rank | 62 and 61 cycles | at most 63 cycles | `make test`, `maint_sb_bound` seeds 1, 2 | eef0f33 |
-| Periodic RFM cycles with and without an attacker, with quotas, and with an ALERT in periodic mode | identical | identical | `make test`, `prd_determinism` seeds 1, 2, `prd_quiet_act`, `quota_determinism` | eef0f33 |
-| A spy's ACT cycles while a victim activates the spy's bank 0, 1, 2 and 5 times per period | identical | identical | `make test`, `prd_noninterference` | eef0f33 |
-| Activations per (domain, bank) per interval, ACTs around the boundary included | exact | never above the budget | `make test`, `budget_word` seeds 1, 2, `budget_boundary`, `budget_edge_sweep`, `budget_edge_random` seeds 1, 2 | eef0f33 |
-| Full-size synthesis, worst slack at the slow corner before placement | +454.4 ps (`hz_axi_front`), every unit non-negative, `hz_sched` +529.6 ps | non-negative at 2857 ps | `make synth` | 0358537 (final RTL but for comments) |
-| Full-size synthesis, size | 760,190 cells, 50,090 flip-flops, 23 register-file macros | none | `make synth` | 0358537 (final RTL but for comments) |
-| Small build (`HZ_REDUCED`) placed whole with its clock tree, setup and hold at WC and BC with placement parasitics | WC setup +4.4 ps and hold +19.3 ps, BC setup +708.3 ps and hold +2.7 ps, 160,182 cells | no negative slack at 2857 ps | placement step of `make pnr` | 0358537 (final RTL but for comments) |
-| Small build netlist leaving reset from X, control outputs known, and `single_rw` on it | known in all 64 cycles checked, pass | every cycle, pass | netlist step of `make pnr` (`syn/gate_sim.sh`) | 0358537 (final RTL but for comments) |
+| Data-bus utilization, random 64-byte reads from four domains | 0.857 and 0.868 | at least 0.70 | `make test`, `util_random4` seeds 1, 2 | 0b98989 |
+| Row hits across bank groups | 1.00 column command and 1.00 R beat per cycle | one column command and one R beat per cycle | `make test`, `throughput` | 0b98989 |
+| Other domains' bandwidth under a single-row hammer by single reads, threshold 64, 350 ns RFM, budget 16, equal weights | 0.893 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 1 | 0b98989 |
+| The same with a throttled burst attacker (multi-beat reads and writes) of weight 1 against 8 for each victim | 0.859 on seed 2, 0.909 on seed 302, 0.859 to 0.943 on eight further seeds, not met on seed 602 with 0.847 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seeds 2, 302; seeds 102 to 1002 of the same run (`+ATTACK=burst +VICTIM_WEIGHT=8`) by hand | 0b98989 |
+| The same with the burst attacker at equal weights | not met with 0.827 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_budget` seed 3 | 0b98989 |
+| The same without a budget | 0.867 single reads, not met with 0.827 for bursts | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_nobudget` seeds 1, 2 | 0b98989 |
+| The attacker's requests spread over rows and banks instead | 0.921 single reads, 0.925 bursts at weight 1 against 8, 0.853 bursts at equal weights | at least 0.85 of their bandwidth with the attacker idle | `make test`, `hammer_spread` seeds 1 to 3 | 0b98989 |
+| The same with an attacker of weight 1 against 8 that keeps many bursts to one row outstanding (FIXED 64-byte and INCR 16-byte beats, reads and writes) | not met: 0.806 to 0.927 on seeds 1 to 40, median 0.861, below 0.85 on 15 of them, lowest 0.806 on seeds 12 and 22 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `attack_bursts` seeds 1, 2, 12, 22; seeds 1 to 40 of the same run by hand | 0b98989; by hand 3c548cc |
+| The same with the single-read hammer at equal weights while the attacker keeps eight writes to other rows of its bank queued | 0.927 to 0.938 on seeds 1 to 6 and 0.924 to 0.940 on seeds 7 to 16; with budget 16 for every domain, T_RFM 980 and 16 reads outstanding per victim, 0.936 to 0.949 on seeds 11 to 16 and 0.933 to 0.950 on seeds 21 to 40 | at least 0.85 of their bandwidth with the attacker idle | `make test`, `attack_writes` seeds 1 to 6 and 11 to 16 (`+ATTACK_ALL_BUDGETS`); seeds 7 to 16 and 21 to 40 (`+ATTACK_ALL_BUDGETS`) of the same runs by hand | 0b98989 |
+| The same with the attacker's eight writes to new rows of one, two, four or eight banks of the other rank instead | 0.888 and 0.865 at one and two banks, not met with 0.845 and 0.819 at four and eight banks; with victims of weight 8 against 1, 0.936 and 0.854 at four and eight banks, and 0.881 to 0.939 on eight further seeds | at least 0.85 of their bandwidth with the attacker idle | `make test`, `attack_writes_spread` seeds 1, 2, 4, 8, 104, 108; seeds 204 to 504 (four banks) and 208 to 508 (eight banks) with `+VICTIM_WEIGHT=8` by hand | 0b98989 |
+| Share of two backlogged domains with weights 3:1 and a blocked write | 2.908 | 2.7 to 3.3 | `make test`, `shares_3to1` seeds 1, 2 | 0b98989 |
+| Worst wait of a row-miss reader with threshold 256 beside row-hit streams | 275 to 309 cycles | within its bound of 6533 unblocked cycles (Scheduler, section 7.2) | `make test`, `starve_rowhit` seeds 1 to 6 | 0b98989 |
+| Write bandwidth of a domain streaming writes at its write cap beside three random readers (reported only) | 0.027 to 0.029 of the bus, W stalled 73 to 80 cycles after its AW was taken | none | `make test`, `write_stream` seeds 1 to 6 | 0b98989 |
+| Worst write wait of that domain | 285 to 380 cycles | below its threshold of 1024, at most 512 in the test | `make test`, `write_stream` seeds 1 to 6 | 0b98989 |
+| Worst write wait of a domain at its write cap that writes new rows of banks held open by other domains' read hits | 358 cycles | below its threshold of 1024, at most 512 in the test | `make test`, `write_cap_rowhit` seeds 1, 2 | 0b98989 |
+| First RFM after ALERT in demand mode, stop bound 34, per rank | 62 and 61 cycles | at most 63 cycles | `make test`, `maint_sb_bound` seeds 1, 2 | 0b98989 |
+| Periodic RFM cycles with and without an attacker, with quotas, and with an ALERT in periodic mode | identical | identical | `make test`, `prd_determinism` seeds 1, 2, `prd_quiet_act`, `quota_determinism` | 0b98989 |
+| A spy's ACT cycles while a victim activates the spy's bank 0, 1, 2 and 5 times per period | identical | identical | `make test`, `prd_noninterference` | 0b98989 |
+| Activations per (domain, bank) per interval, ACTs around the boundary included | exact | never above the budget | `make test`, `budget_word` seeds 1, 2, `budget_boundary`, `budget_edge_sweep`, `budget_edge_random` seeds 1, 2 | 0b98989 |
+| Full-size synthesis, worst slack at the slow corner before placement | +454.4 ps (`hz_axi_front`), every unit non-negative, `hz_sched` +529.6 ps | non-negative at 2857 ps | `make synth` | 4e4651a (final RTL) |
+| Full-size synthesis, size | 760,631 cells, 50,155 flip-flops, 23 register-file macros | none | `make synth` | 4e4651a (final RTL) |
+| Small build (`HZ_REDUCED`) placed whole with its clock tree, setup and hold at WC and BC with placement parasitics | WC setup +6.9 ps and hold +22.5 ps, BC setup +724.3 ps and hold +2.5 ps, 160,501 cells | no negative slack at 2857 ps | placement step of `make pnr` | 4e4651a (final RTL) |
+| Small build netlist leaving reset from X, control outputs known, and `single_rw` on it | known in all 64 cycles checked, pass | every cycle, pass | netlist step of `make pnr` (`syn/gate_sim.sh`) | 4e4651a (final RTL) |
 | Small build layout of `hz_refresh`: nets routed, router DRC, setup and hold at WC and BC | 4,918 of 4,918, 0, WC setup +359.0 ps and hold +27.5 ps, BC setup +1,351.5 ps and hold +4.1 ps | all routed, none, no negative slack | layout step of `make pnr` with `PNR_UNITS=hz_refresh` | 8c69ccd, unit RTL as final |
-| Small build layout of `hz_prac`, the same checks | 12,788 of 12,788, 0, WC setup +1,067.6 ps and hold +19.9 ps, BC setup +1,332.9 ps and hold +1.0 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_prac` | 8c69ccd, unit RTL as final |
+| Small build layout of `hz_prac`, the same checks | 13,384 of 13,384, 0, WC setup +1,045.6 ps and hold +24.6 ps, BC setup +1,308.3 ps and hold +10.5 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_prac` | 4e4651a (final RTL) |
 | Small build layout of `hz_csr`, the same checks | 28,387 of 28,387, 0, WC setup +696.2 ps and hold +26.5 ps, BC setup +1,363.3 ps and hold +5.5 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_csr` | 60230b6, unit RTL as final |
-| Small build layout of `hz_sched`, the same checks | 18,621 of 18,621, 0, WC setup +257.1 ps and hold +27.3 ps, BC setup +1,307.4 ps and hold +5.0 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_sched` | 0358537 (final RTL but for comments) |
+| Small build layout of `hz_sched`, the same checks | 18,659 of 18,659, 0, WC setup +277.8 ps and hold +26.7 ps, BC setup +1,309.8 ps and hold +2.6 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_sched` | 401674b, unit RTL as final |
 | Small build layout of `hz_req_queue`, the same checks | 35,875 of 35,875, 0, WC setup +907.8 ps and hold +55.7 ps, BC setup +1,363.7 ps and hold +4.0 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_req_queue` | 8c69ccd, unit RTL as final |
 | Small build layout of `hz_dfi_if`, the same checks | 10,530 of 10,530, 0, WC setup +1,155.0 ps and hold +19.0 ps, BC setup +1,362.3 ps and hold +0.3 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_dfi_if` | 87e1c12, unit RTL as final |
 | Small build layout of `hz_bank_timing`, the same checks, timed again with the current constraints | 17,792 of 17,792, 0, WC setup +830.3 ps and hold +65.6 ps, BC setup +1,583.0 ps and hold +6.1 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_bank_timing`, then `syn/signoff.tcl` | 586b792, unit RTL as final |
@@ -240,15 +243,15 @@ of the suite fails on.
   another domain has a free pair, a second one is dropped, and if the first one's pair is held
   later the request waits for another candidate or a released pair (Hazelton-DMC interface
   specification, section 3.5).
-- Layout of the final RTL is shown for `hz_refresh`, `hz_prac`, `hz_req_queue` and `hz_csr`, and
-  of the final RTL but for comments for `hz_sched`, and `hz_dfi_if` and `hz_bank_timing` keep
-  their layouts of unchanged RTL (Synthesis and timing, section 4.3). The detailed routing of
+- Layout of the final RTL is shown for `hz_refresh`, `hz_prac`, `hz_sched`, `hz_req_queue` and
+  `hz_csr`, and `hz_dfi_if` and `hz_bank_timing` keep their layouts of unchanged RTL (Synthesis and
+  timing, section 4.3). The detailed routing of
   `hz_req_queue` needs about 10 GB, so beside three other layouts its first run was killed by the
   kernel's out-of-memory handler. `hz_axi_front` has no layout: its 2,600 macro input pins need 25 to 45 ps of added delay each for the macros' 50 ps hold and the 50 ps clock
   uncertainty, and the last run, on earlier RTL, repaired hold with the platform's hold buffer
   `HB4xp67` but stopped in global routing, congested beside the read data buffer macros
-  (Synthesis and timing, section 4.2). `hz_dfi_if` ends with +0.3 ps of hold at BC and `hz_prac`
-  with +1.0 ps, and the placed whole build with +4.4 ps of setup at WC.
+  (Synthesis and timing, section 4.2). `hz_dfi_if` ends with +0.3 ps of hold at BC and `hz_sched`
+  with +2.6 ps, and the placed whole build with +6.9 ps of setup at WC.
 - The per-rank ALERT check of the DRAM model takes the first refresh unit of a rank after the
   episode start as forced, because the command bus does not show whether the controller held a
   forced claim (tb_dram DDR5 subchannel model, section 4.3).
