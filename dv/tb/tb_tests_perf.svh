@@ -477,13 +477,11 @@ function automatic void perf_classify_bus();
   if (cmd1_valid && (cmd_e'(cmd1_type) == CMD_RFMAB)) begin
     perf_rank_busy_end[cmd1_rank] = cycle + perf_cycles_of(cfg_timing.t_rfm);
     perf_alert_low_end = cycle + perf_cycles_of(cfg_timing.t_rfm);
+    perf_rfmab[cmd1_rank]++;
   end
   if (cmd1_valid && (cmd_e'(cmd1_type) == CMD_REFAB)) begin
     perf_rank_busy_end[cmd1_rank] = cycle + perf_cycles_of(cfg_timing.t_rfc1);
-  end
-  if (cmd1_valid && (cmd_e'(cmd1_type) == CMD_REFAB || cmd_e'(cmd1_type) == CMD_RFMAB)) begin
-    if (cmd_e'(cmd1_type) == CMD_REFAB) perf_refab[cmd1_rank]++;
-    else perf_rfmab[cmd1_rank]++;
+    perf_refab[cmd1_rank]++;
   end
   if (cmd1_valid && (cmd_e'(cmd1_type) == CMD_REFSB)) begin
     perf_rank_busy_end[cmd1_rank] = cycle + perf_cycles_of(cfg_timing.t_rfcsb);
