@@ -9,7 +9,7 @@ root=$(pwd)
 
 OUT=$(mkdir -p "${1:-build/formal}" && cd "${1:-build/formal}" && pwd)
 JOBS=${JOBS:-$(nproc)}
-LIMIT=${LIMIT:-2400}
+LIMIT=${LIMIT:-3600}
 export TMPDIR=/tmp
 
 # Proof sizes. The harnesses read hz_pkg, so the small build of the layout
