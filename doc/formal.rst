@@ -195,8 +195,8 @@ banks and entries that receive identical inputs (``scorr``).
 ``make formal`` runs ``formal/run.sh``, which runs the tasks and the two harness simulations in
 parallel (``JOBS``, every core by default), prints one PASS or FAIL line each and a closing count,
 and fails on any failed, undecided, erroring or missing task. Each task is stopped after ``LIMIT``
-seconds (3600 by default) and then counts as failed. ``sched:wait3_cover`` takes 1,289 to 1,399 s
-beside the other CI stages and passed 2,400 s in a run of ``.ci/run`` with a simulation build
+seconds (3600 by default) and then counts as failed. ``sched:wait3_cover`` took 1,289 to 1,875 s
+beside the other CI stages and ran past 2,400 s in a run of ``.ci/run`` with a simulation build
 beside it, which is why the default is above that. The FAIL line of a task gives the return
 code and status of SymbiYosys and the failed assertions by name. A failure whose task and message
 match an entry of ``dv/known_issues.txt`` is printed as KNOWN and does not fail the run, and any

@@ -159,18 +159,19 @@ through `hz_axi_front` back into `hz_req_queue`, and hold between units are chec
 unit layouts take every port at a fixed budget of 600 ps, which does not add up on such paths, so
 they show routing, router DRC and the timing inside each unit, not the clock of the whole block.
 The synthesis and layout figures are those of Synthesis and timing, sections 2 and 4.3.
-`.ci/run` on a clean clone of revision eef0f33 took 24.5 minutes of wall time on an 8-core machine
-with no other work beside it. The CI aim is 30 minutes. The following table gives each stage as
-`.ci/run` printed it.
+`.ci/run` on a clean clone of revision 65a85e5 took 34.5 minutes of wall time on an 8-core machine
+with no other work beside it, above the CI aim of 30 minutes. `make formal` runs in the background
+from the start and ends last, because `sched:wait3_cover` alone took 1,875 s in that run. The
+following table gives each stage as `.ci/run` printed it.
 
 | Stage | Wall time | Result |
 |---|---|---|
 | `make lint` | 32 s | pass, full size and small build |
 | `make elab` | 25 s | pass |
-| `make test` | 11.3 min | 678 passed, 0 failed, 2 known failures (the closing count of `scripts/summary.py`) |
-| `make coverage` | 9 s | 99.0 percent of lines (585 of 591) and 98.8 percent of branches (765 of 774) of `rtl/`, all 42 cover points hit (Coverage, section 4) |
-| `make mutants` | 8.1 min | 29 of the 30 planted faults killed, M27 survived and waived as equivalent (`dv/mutants/waivers.txt`) |
-| `make formal` (in the background from the start) | 24.5 min or less | 9 tasks and simulations passed, `sched:head` and `sched:wait3_cover` failed and are known issues |
+| `make test` | 16.6 min | 699 passed, 0 failed, 4 known failures (the closing count of `scripts/summary.py`) |
+| `make coverage` | 14 s | 99.0 percent of lines (586 of 592) and 98.8 percent of branches (767 of 776) of `rtl/`, all 42 cover points hit (Coverage, section 4) |
+| `make mutants` | 11.7 min | 29 of the 30 planted faults killed, M27 survived and waived as equivalent (`dv/mutants/waivers.txt`) |
+| `make formal` (in the background from the start) | 34.5 min or less | 9 tasks and simulations passed, `sched:head` and `sched:wait3_cover` failed and are known issues |
 
 ## Known issues
 
