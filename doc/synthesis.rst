@@ -53,8 +53,8 @@ before placement. Synthesis took 57 minutes beside three layout runs. The worst 
 design, ports included, has +454.4 ps of slack and ends at ``o_wr_domain_full`` of
 ``hz_axi_front``. The following table gives the registers and the worst register slack of each
 unit, beside the figures of revision 0358537, which lacks the activation lag (Scheduler, section
-3.1). Only ``hz_prac`` and ``hz_sched`` differ in RTL between the two, and the other units differ
-only by the run of the synthesis tool. The 65 new registers of ``hz_prac`` hold the lag.
+3.1). Only ``hz_prac``, ``hz_sched`` and the top's wiring between them differ in RTL between the
+two, and the other units differ only by the run of the synthesis tool. The 65 new registers of ``hz_prac`` hold the lag.
 
 ==================  =========  ==========  ==========
 Unit                Registers  4e4651a     0358537
