@@ -236,7 +236,8 @@ module hz_axi_front_rd_resp
 
   hz_ram_1r1w #(
       .DEPTH(RQ_DEPTH),
-      .WIDTH(AXI_DATA_W)
+      .WIDTH(AXI_DATA_W),
+      .FALL_INPUTS(1'b1)
   ) u_rdb (
       .i_clk    (i_clk),
       .i_wr_en  (i_rdb_wr_valid),

@@ -90,6 +90,9 @@ module hz_axi_front_wr
   logic                         aw_long;
   logic                         aw_fits;
   logic                         aw_long_ok;
+  logic      [ NUM_DOMAINS-1:0] dom_over_cap;
+  logic      [ NUM_DOMAINS-1:0] dom_room;
+  logic      [ NUM_DOMAINS-1:0] dom_idle;
   logic      [   NUM_RANKS-1:0] aw_ranks;
   logic      [   NUM_RANKS-1:0] aw_rank_held;
   logic      [   NUM_RANKS-1:0][NUM_DOMAINS-1:0] rank_quota_r;
@@ -176,14 +179,21 @@ module hz_axi_front_wr
       i_axi_awaddr, i_axi_awlen, i_axi_awsize, i_axi_awburst, i_dom_enable[aw_domain]
   );
   assign aw_error = (aw_resp != RESP_OKAY);
+
+  // The length compares are made for every domain at once and AxUSER selects
+  // single bits, so the domain decode stays short on the AWREADY path.
+  always_comb begin
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      dom_over_cap[d] = (aw_beats > beats_t'(i_dom_wr_cap[d]));
+      dom_room[d]     = (aw_beats <= beats_t'(dom_free[d]));
+      dom_idle[d]     = (reserved_r[d] == '0) && (queued_r[d] == '0) && !i_dom_at_budget[d];
+    end
+  end
+
   // A burst that could never fit the write queue streams as well
-  assign aw_long    = (aw_beats > beats_t'(i_dom_wr_cap[aw_domain])) ||
-                      (aw_beats > beats_t'(WQ_DEPTH));
-  assign aw_fits    = !aw_long && (aw_beats <= beats_t'(dom_free[aw_domain])) &&
-                      (aw_beats <= beats_t'(wq_free));
-  assign aw_long_ok = aw_long && (reserved_r[aw_domain] == '0) &&
-                      (queued_r[aw_domain] == '0) && !i_dom_at_budget[aw_domain] &&
-                      !(|(aw_ranks & aw_rank_held));
+  assign aw_long    = dom_over_cap[aw_domain] || (aw_beats > beats_t'(WQ_DEPTH));
+  assign aw_fits    = !aw_long && dom_room[aw_domain] && (aw_beats <= beats_t'(wq_free));
+  assign aw_long_ok = aw_long && dom_idle[aw_domain] && !(|(aw_ranks & aw_rank_held));
 
   // A stream's entries are held by quota and phase like any other, and a held
   // stream stops the W channel for every domain, so a stream starts only in
@@ -351,7 +361,8 @@ module hz_axi_front_wr
 
   hz_ram_1r1w #(
       .DEPTH(WQ_DEPTH),
-      .WIDTH(WDB_W)
+      .WIDTH(WDB_W),
+      .FALL_INPUTS(1'b1)
   ) u_wdb (
       .i_clk    (i_clk),
       .i_wr_en  (o_wr_enq_valid),

@@ -3,9 +3,10 @@
 // =============================================================================
 
 module hz_ram_1r1w #(
-  parameter int DEPTH  = 64,
-  parameter int WIDTH  = 64,
-  parameter int ADDR_W = $clog2(DEPTH)
+  parameter int DEPTH       = 64,
+  parameter int WIDTH       = 64,
+  parameter bit FALL_INPUTS = 1'b0,
+  parameter int ADDR_W      = $clog2(DEPTH)
 ) (
   input  logic              i_clk,
 
@@ -19,6 +20,36 @@ module hz_ram_1r1w #(
   input  logic [ADDR_W-1:0] i_rd_addr,
   output logic [WIDTH-1:0]  o_rd_data
 );
+
+  // ===========================================================================
+  // Input stage
+  // ===========================================================================
+  // With FALL_INPUTS the write and read inputs are held from the falling edge.
+  // The array samples them at the next rising edge, so the latency is that of
+  // the direct inputs, and the macros' hold time is met by half a cycle rather
+  // than by delay buffers on every data pin. The sources must then settle
+  // within half a cycle.
+  logic              wr_en;
+  logic [ADDR_W-1:0] wr_addr;
+  logic [WIDTH-1:0]  wr_data;
+  logic              rd_en;
+  logic [ADDR_W-1:0] rd_addr;
+
+  if (FALL_INPUTS) begin : g_fall
+    always_ff @(negedge i_clk) begin
+      wr_en   <= i_wr_en;
+      wr_addr <= i_wr_addr;
+      wr_data <= i_wr_data;
+      rd_en   <= i_rd_en;
+      rd_addr <= i_rd_addr;
+    end
+  end else begin : g_direct
+    assign wr_en   = i_wr_en;
+    assign wr_addr = i_wr_addr;
+    assign wr_data = i_wr_data;
+    assign rd_en   = i_rd_en;
+    assign rd_addr = i_rd_addr;
+  end
 
 `ifdef HZ_ASAP7_MACROS
   // ===========================================================================
@@ -35,20 +66,20 @@ module hz_ram_1r1w #(
   logic [MACRO_ADDR_W-1:0] wr_addr_pad;
   logic [MACRO_ADDR_W-1:0] rd_addr_pad;
 
-  assign wr_data_pad = PAD_WIDTH'(i_wr_data);
-  assign wr_addr_pad = MACRO_ADDR_W'(i_wr_addr);
-  assign rd_addr_pad = MACRO_ADDR_W'(i_rd_addr);
+  assign wr_data_pad = PAD_WIDTH'(wr_data);
+  assign wr_addr_pad = MACRO_ADDR_W'(wr_addr);
+  assign rd_addr_pad = MACRO_ADDR_W'(rd_addr);
   assign o_rd_data   = rd_data_pad[WIDTH-1:0];
 
   for (genvar tile = 0; tile < TILES; tile++) begin : g_tile
     if (MACRO_DEPTH == 32) begin : g_32x46
       fakeregfile_32x46 u_macro (
         .rclk      (i_clk),
-        .ren_in    (i_rd_en),
+        .ren_in    (rd_en),
         .raddr_in  (rd_addr_pad),
         .rdata_out (rd_data_pad[tile*MACRO_WIDTH+:MACRO_WIDTH]),
         .wclk      (i_clk),
-        .wen_in    (i_wr_en),
+        .wen_in    (wr_en),
         .waddr_in  (wr_addr_pad),
         .wdata_in  (wr_data_pad[tile*MACRO_WIDTH+:MACRO_WIDTH]),
         .wmask_in  ({MACRO_WIDTH{1'b1}})
@@ -56,11 +87,11 @@ module hz_ram_1r1w #(
     end else if (MACRO_DEPTH == 64) begin : g_64x64
       fakeregfile_64x64 u_macro (
         .rclk      (i_clk),
-        .ren_in    (i_rd_en),
+        .ren_in    (rd_en),
         .raddr_in  (rd_addr_pad),
         .rdata_out (rd_data_pad[tile*MACRO_WIDTH+:MACRO_WIDTH]),
         .wclk      (i_clk),
-        .wen_in    (i_wr_en),
+        .wen_in    (wr_en),
         .waddr_in  (wr_addr_pad),
         .wdata_in  (wr_data_pad[tile*MACRO_WIDTH+:MACRO_WIDTH]),
         .wmask_in  ({MACRO_WIDTH{1'b1}})
@@ -68,11 +99,11 @@ module hz_ram_1r1w #(
     end else begin : g_128x64
       fakeregfile_128x64 u_macro (
         .rclk      (i_clk),
-        .ren_in    (i_rd_en),
+        .ren_in    (rd_en),
         .raddr_in  (rd_addr_pad),
         .rdata_out (rd_data_pad[tile*MACRO_WIDTH+:MACRO_WIDTH]),
         .wclk      (i_clk),
-        .wen_in    (i_wr_en),
+        .wen_in    (wr_en),
         .waddr_in  (wr_addr_pad),
         .wdata_in  (wr_data_pad[tile*MACRO_WIDTH+:MACRO_WIDTH]),
         .wmask_in  ({MACRO_WIDTH{1'b1}})
@@ -88,14 +119,14 @@ module hz_ram_1r1w #(
   logic [WIDTH-1:0] mem [DEPTH];
 
   always_ff @(posedge i_clk) begin
-    if (i_wr_en) begin
-      mem[i_wr_addr] <= i_wr_data;
+    if (wr_en) begin
+      mem[wr_addr] <= wr_data;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rd_en) begin
-      o_rd_data <= mem[i_rd_addr];
+    if (rd_en) begin
+      o_rd_data <= mem[rd_addr];
     end
   end
 `endif
