@@ -69,25 +69,27 @@ export CTS_CLUSTER_SIZE     = 60
 export CTS_CLUSTER_DIAMETER = 100
 endif
 
-# The 2,600 input pins of the data buffer macros need 50 ps of hold, which
-# with the 50 ps clock uncertainty is more than the clock-to-output of the
-# flip-flops and the minimum input delay that drive them. Hold repair with
-# BUFx2, about 16 ps at BC, reached its buffer limit. The platform's hold
-# buffer HB4xp67 gives about 38 ps for 1.4 times the area, so it is taken
-# off the dont-use list, and every other cell of that list stays on it.
-# The port buffers are kept at BUFx2, because with HB4xp67 allowed the flow
-# put it on all 2,612 ports, and the two on the worst path from an input
-# port to an output port then took 204 ps at WC. Global routing ends with a
-# few overflows beside the read data buffer macros, where the hold buffers
-# crowd the write data nets, and they are left to the detailed router. The
-# whole small build, which is placed and timed but not routed, has the same
-# macros and takes the same settings, because with BUFx2 alone its 12,166 hold
-# buffers left the detailed placement beside the macros with no legal site.
+# The data buffer macros of hz_axi_front have all 152 signal pins on one
+# edge, and the macro placer sets them side by side with pin edges facing.
+# With a 2 um halo the 4 um channel between two such macros cannot carry the
+# nets of both, and global routing ended with overflows there. A 5 um halo at
+# the sides leaves channels of 10 um.
+ifeq ($(HZ_UNIT),hz_axi_front)
+export MACRO_PLACE_HALO        = 5 2
+endif
+
+# Hold repair of hz_axi_front may use the platform's hold buffer HB4xp67,
+# about 38 ps at BC for 1.4 times the area of BUFx2, which the platform keeps
+# on its dont-use list with the other cells of fractional drive. Every other
+# cell of that list stays on it. About 4,000 endpoints of the unit need
+# padding, because the 50 ps clock uncertainty for hold is more than the
+# minimum input delay or the clock-to-output of a flip-flop. The port
+# buffers are kept at BUFx2, because with HB4xp67 allowed the flow put it on
+# all 2,612 ports, and the two on the worst path from an input port to an
+# output port then took 204 ps at WC. The whole small build holds the same
+# unit and takes the same cells.
 ifneq ($(filter $(HZ_UNIT),hz_axi_front hz_ddr5_mc),)
 export BUFFER_PORTS_ARGS       = -buffer_cell BUFx2_ASAP7_75t_R
-export GLOBAL_ROUTE_ARGS       = -congestion_iterations 30 \
-                                 -congestion_report_iter_step 5 -verbose \
-                                 -allow_congestion
 override export DONT_USE_CELLS = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* \
                                  *xp33_ASAP7* *xp5_ASAP7* *xp75_ASAP7* \
                                  AOI31xp67_ASAP7* HB1xp67_ASAP7* \
