@@ -104,11 +104,11 @@ Rule                     Checked condition
 ``refresh postpone``     refreshes owed at an interval boundary, limit plus one
 ``refresh pull-in``      refreshes issued ahead, limit plus one
 ``refresh mode``         REFsb in all-bank mode, or REFab in same-bank mode
-``ALERT RFM``            the first RFMab after ``ALERT_n`` falls is in cycle ``fall + 63`` or earlier
-``ALERT RFM rank``       the first RFMab of each rank after ``ALERT_n`` falls is in cycle
-                         ``fall + 63`` or earlier, or by the later limit of a REFab or RFMab in
-                         progress or of a forced refresh unit of the rank (4.3)
-``tABO_ACT``             no ACT after cycle ``fall + 63`` until ``ALERT_n`` is released
+``ALERT RFM``            the first RFMab on the subchannel after ``ALERT_n`` falls is within the
+                         ALERT-to-RFM bound (4.3)
+``ALERT RFM rank``       the first RFMab of each rank after ``ALERT_n`` falls is within the bound of
+                         that rank (4.3)
+``tABO_ACT``             no ACT after cycle ``fall + 63`` (180 ns) until ``ALERT_n`` is released
 ======================== ===========================================================================
 
 4.1 Timing rules
@@ -162,35 +162,39 @@ enabled.
 4.3 ALERT
 ---------
 
-The 63-cycle bound is checked for every fall of ``o_alert_n`` on the subchannel, counted from the
-first cycle in which it is low. An ALERT that rises again on the other rank while the wire is
-already low adds no new bound. An episode that overlaps a controller reset is reported in the
-summary and is not checked, because the controller starts serving it only after its post-reset
-quiet time.
+Every fall of ``o_alert_n`` on the subchannel is checked, counted from the first cycle in which it
+is low (cycle f). An ALERT that rises again on the other rank while the wire is already low adds no
+new bound. The controller starts its episode in cycle a = f + 3. The first RFMab of each
+rank and the first RFMab on the subchannel must meet the ALERT-to-RFM bound of Refresh, RFM and
+ALERT Back-Off, section 3.2. The model takes the bound in cycle f from the timing values of
+``set_timing`` and from the stop bound and refresh mode of ``set_alert_bound``. Until
+``set_alert_bound`` is called, the model takes all-bank mode and a stop bound of 34.
 
-The same bound is checked for each rank, because the controller sends RFMab to both ranks in
-every episode. A rank's first RFMab after the fall f is due in cycle f + 63. The controller starts
-the episode in cycle a = f + 3, and two kinds of refresh and an RFMab of the rank move the limit,
-as in Refresh, RFM and ALERT Back-Off, sections 2 and 3.2:
+An RFMab on the bus at or before a + 2 was decided before the episode, so it is not taken as the
+rank's first RFMab. It moves the limit of its rank by the tRFM rule of section 3.2.
 
-* A REFab on the bus at or before a + 2, which is in progress when the episode starts, moves it
-  to E + 1. E is the REFab cycle plus tRFC1 in whole cycles.
-* The last RFMab on the bus at or before a + 2 moves it to E + 1, where E is the RFMab cycle plus
-  tRFM in whole cycles.
-* A refresh on the bus after a + 2 moves it to E + ceil(tRP / 8) + 2, where E is taken after the
-  last REF of the unit (tRFC1 for a REFab, tRFCsb for a REFsb). A refresh job whose REF is decided
-  at or after a is abandoned for the RFM unless the rank holds a forced claim, and a rank that
-  owes RFMs makes no new claim, so such a refresh can only belong to the unit of a claim held at
-  a. The model takes the first unit after a + 2 as that unit: one REFab, or REFsb in bank index
-  order up to index 3, the first of them at index 0 or at the index after the rank's previous
-  REFsb. Every later refresh of the rank moves nothing.
+The limit of a rank is the latest of the rules of that section that apply to it. The model
+applies them from the command bus as follows:
 
-A REFsb on the bus at or before a + 2 moves nothing by itself, because the RFM after it stays
-within fall + 63. It counts only as the start of a unit that continues after a + 2.
+* The first rule applies to every rank.
+* A REFab or REFsb on the bus at or before a + 2 is the refresh in progress at a.
+* The last RFMab on the bus at or before a + 2 gives the tRFM rule.
+* A refresh on the bus after a + 2 is taken as the unit of a forced claim held at a. A refresh
+  job whose REF is decided at or after a is abandoned for the RFM unless the rank holds a forced
+  claim, and a rank that owes RFMs makes no new claim, so such a refresh can only belong to that
+  unit. The model takes the first unit after a + 2 as the forced one: one REFab, or REFsb in bank
+  index order up to index 3, the first of them at index 0 or at the index after the rank's
+  previous REFsb. Every later refresh of the rank moves nothing.
 
-A REFab in progress and a forced claim exclude each other between the ranks, so for one fall only
-one rank can be extended by a refresh. When both ranks have a refresh that would move the limit, only the rank
-whose refresh was on the bus first is extended, and the other rank keeps fall + 63.
+A refresh in progress and a forced claim exclude each other between the ranks, so for one fall
+only one rank can be extended by a refresh. When both ranks have a refresh that would move the
+limit, only the rank whose refresh was on the bus first is extended, and the other rank keeps the
+first rule.
+
+For the first RFMab on the subchannel, each rank with no refresh in progress and no forced unit
+gives a limit from the first rule and its own tRFM rule, and the earliest of these applies (of both
+ranks when neither is free of a refresh). When both ranks are inside tRFM at a, only the limits of
+the ranks are checked.
 
 The bus alone cannot show whether the unit after a + 2 was forced. A claim depends on the
 controller's refresh debt, on its own interval grid and on the window W, which is computed from
@@ -199,8 +203,12 @@ therefore accepts one such unit per fall as forced, and a refresh that starts af
 a claim passes when it is the first unit. That no unforced refresh starts after detection is
 checked by the ALERT tests of the maintenance set in the top-level testbench, not by the model.
 
-A rank that is still owed its RFMab when the wire falls again keeps the earlier limit. A waiver
-given for a fall, or a controller reset, lifts the limit of both ranks for that fall.
+Neither check is made for a fall whose timing values lie outside the range for which section 3.2
+states the bound. The summary counts such falls. An episode that overlaps a controller reset is
+reported in the summary and is not checked, because the controller starts serving it only after
+its post-reset quiet time. A rank that is still owed its RFMab when the wire falls again keeps the
+earlier limit. A waiver given for a fall, or a controller reset, lifts the limit of both ranks for
+that fall.
 
 5 Configuration
 ===============
@@ -231,6 +239,8 @@ The testbench calls the functions below hierarchically on the instance.
 Function                                        Use
 =============================================== ==============================================
 ``set_timing(timing_cfg_t t)``                  timing values the controller was programmed with
+``set_alert_bound(stop_bound, sb)``             stop bound and refresh mode the controller was
+                                                programmed with
 ``set_refresh_check(on, postpone, pullin, sb)`` start or stop the refresh check
 ``set_prac(th, needed, delay, trfm_ns, end)``   change the ALERT settings in a test
 ``set_phy_rdlat(cycles)``                       change the read latency
@@ -254,7 +264,9 @@ Function                                        Use
 is run twice on one command sequence, once with the rule set to the spacing in the sequence
 (``rule_<rule>_ok``, no violation) and once with the rule one nCK longer (``rule_<rule>_bad``,
 exactly one violation of that rule). The other tests are listed below. The ALERT tests send rank 1
-its RFMab one cycle after rank 0's, as the controller serves both ranks in every episode.
+its RFMab one cycle after rank 0's, as the controller serves both ranks in every episode. They run
+at the reset timing and the model's default stop bound of 34, at which the first rule of the
+ALERT-to-RFM bound is ``fall + 63``.
 
 =========================== ==========================================================================
 Test                        Expected result

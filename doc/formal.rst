@@ -479,8 +479,9 @@ The following are outside these proofs:
 * Periodic mode, the follow-on episode, and a bound on the RFM after a second ALERT in an episode
   (section 4.1).
 * The ALERT bound per rank and its exceptions. ``hz_refresh_alert_check`` asserts them
-  (``a_rank_alert_bound``) in simulation only, the harness simulation of section 5 included,
-  because it is compiled out when ``SYNTHESIS`` is defined.
+  (``a_rank_alert_bound``) in simulation only, because it is compiled out when ``SYNTHESIS`` is
+  defined. The timing set of section 3 is outside the range for which Refresh, RFM and ALERT
+  Back-Off, section 3.2, states them, so the harness simulation of section 5 does not check them.
 * Attribution, accounting and activation budgets of ``hz_prac``.
 * The starvation threshold itself and its tick lag (the queue raises ``starving``), the share
   credits, and the DRAM timing part of the service time. S4 bounds the scheduler part only, in

@@ -455,12 +455,15 @@ latency after the enable. Read data that arrives with no read outstanding is dro
 
 ``i_alert_n`` passes through a two-flop synchronizer. In demand mode an ALERT starts an ABO
 episode, in which activations stop after ``STOP_BOUND`` cycles and each rank receives ``RFM_COUNT``
-RFMab commands. With a ``STOP_BOUND`` of at most 34, the first RFM after ``i_alert_n`` falls is on
-the command slots within 63 controller cycles. Each rank's first RFMab meets the same bound, except
-that a rank inside a refresh gets it as soon as that refresh ends (the exact per-rank rule is in
-Refresh, RFM and ALERT Back-Off, section 3.2). Episodes that start before a rank's post-reset PREA
-has completed are exempt, among them one whose ALERT is low when reset ends (7). The episode
-ends ``SETTLE`` cycles after the last RFM's tRFM has expired on both ranks with ``i_alert_n`` high.
+RFMab commands. With a ``STOP_BOUND`` of at most 34 at the default timing, the first RFM after
+``i_alert_n`` falls is on the command slots within 63 controller cycles. Each rank's first RFMab
+meets the same bound, except that a refresh of the rank that is in progress or forced when the
+episode starts, or an earlier RFMab still inside its tRFM, holds it until after that command's tRFC
+or tRFM. A longer ``T_RP``, ``T_CWL`` or ``T_WR`` lengthens both bounds. Refresh, RFM and ALERT
+Back-Off, section 3.2, gives the exact bound of each rank and of the subchannel and the timing
+values for which it holds. Episodes that start before a rank's post-reset PREA has completed are
+exempt, among them one whose ALERT is low when reset ends (7). The episode ends ``SETTLE`` cycles
+after the last RFM's tRFM has expired on both ranks with ``i_alert_n`` high.
 In periodic mode RFMs follow a fixed grid that no traffic can move, and ``QUIET`` must be at least
 31 cycles at the default timing (Refresh, RFM and ALERT Back-Off, section 6.1.1).
 

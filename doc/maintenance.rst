@@ -237,28 +237,40 @@ the same cycle.
 3.2 ALERT-to-RFM bound
 ----------------------
 
-The first RFMab of each rank follows the fall of ALERT_n within the cycles
-given below, at the default timing set. B is ``stop_bound``.
+The first RFMab of each rank follows the fall of ALERT_n (cycle f) within the
+steps of the following table, unless a refresh or an earlier RFMab of the rank
+delays it as given below. Every step is taken at the live settings. B is
+``stop_bound``, and S is max(B, 2) in all-bank mode and max(B, 4) in same-bank
+mode. D is the write drain CWL + 8 + tWR and R is tRP, both in cycles (nCK / 8
+rounded up). D counts at least 4 cycles, because the first command of a
+sequencer job is on the bus no sooner than six cycles after its blocks reach
+stage 1, and R at least 4, because each further command follows the one before
+by four cycles or more (section 1). The table also gives the values at the
+default timing set.
 
-======================================================================  ==============
-Step                                                                    Cycles
-======================================================================  ==============
-Synchronizer and detection register                                     3
-Stop bound, blocks in stage 1 (drain request of section 3.1)            max(B, 2)
-Last scheduler command on the bus after the block                       2
-Drain, WR at COL_PHASE to PREA at ROW_PHASE (CWL + 8 + tWR = 136 nCK)   17
-PREA to RFMab (tRP = 45 nCK)                                            6
-One arbitration loss to the other rank's command                        1
-Total per rank                                                          29 + max(B, 2)
-======================================================================  ==============
+==================================================  =============  ==================
+Step                                                Cycles         Default timing set
+==================================================  =============  ==================
+Synchronizer and detection register                 3              3
+Stop bound, blocks in stage 1 (section 3.1)         S              S
+Last scheduler command on the bus after the block   2              2
+Drain, WR at COL_PHASE to PREA at ROW_PHASE         D              17 (136 nCK)
+PREA to RFMab                                       R              6 (45 nCK)
+One arbitration loss to the other rank's command    1              1
+Total per rank                                      6 + S + D + R  29 + S
+==================================================  =============  ==================
 
 For a stop bound of 2 or more the blocks reach stage 1 with the activation
-stop, in f + 3 + B, f being the cycle of the fall. Below 2 the drain request comes in f + 4, the cycle after
+stop, in f + 3 + B. Below 2 the drain request comes in f + 4, the cycle after
 the arm request, so the blocks reach stage 1 in f + 5, after the activation
-stop, and a column granted before them can still delay the drain. The largest
-stop bound for which the 63-cycle bound holds is therefore
-**B = 34**. The first RFM on the subchannel needs one cycle less. A stop bound
-of 35 was seen to give 64 cycles in simulation.
+stop, and a column granted before them can still delay the drain. In same-bank
+mode a command of a REFsb job decided in f + 2, the cycle before the arm, keeps
+the sequencer busy until f + 6, so the blocks of the RFM job can reach stage 1
+as late as f + 7.
+
+At the default timing set the total is 63 cycles at B = 34, the largest stop
+bound that meets the 63 cycles of the requirements. A stop bound of 35 was seen
+to give 64 cycles in simulation.
 
 The bound is stated per rank and counted from the episode start that the rank's
 sequencer sees, which is the first request pulse on ``o_rfm_req``, three cycles
@@ -266,45 +278,50 @@ after ALERT_n fell (cycle a). A refresh job that is still waiting for opened
 rows (section 2.1) gives way to the RFM at once. The first RFMab of the rank is
 on the bus no later than the following cycle, whichever applies last:
 
-* a + 60, which is the fall of ALERT_n + 63, in every case,
+* a + 3 + S + D + R, which is the fall of ALERT_n plus the total of the table,
+  in every case (a + 60 at the default timing set and B = 34),
 * in all-bank mode, if a REFab of the rank was on the bus at or before a + 2
   and its tRFC1 had not ended at a: E + 1, where E is the first cycle in which
   tRFC1 allows an RFMab after that REFab (REFab cycle + ceil(tRFC1 / 8)),
-* if the rank held a forced-refresh claim (section 2.2) at a: E + ceil(tRP / 8)
-  + 2, where E is taken after the last REF of the unit. A REFsb unit leaves the
-  other bank sets open, so a PREA and tRP may follow the last REFsb.
+* if a REFsb of the rank was on the bus at or before a + 2 and its tRFCsb had
+  not ended at a: E + R + 2, where E is the REFsb cycle + ceil(tRFCsb / 8),
+* if the rank held a forced-refresh claim (section 2.2) at a: E + R + 2, where
+  E is taken after the last REF of the unit,
 * if an RFMab of the rank was on the bus at or before a + 2 and its tRFM had
   not ended at a: E + 1, where E is the first cycle in which tRFM allows the
   next RFMab (RFMab cycle + ceil(tRFM / 8)). Such an RFMab was decided before
   the first request pulse, so it is a scheduled command (section 6.4) and does
   not count as the rank's first RFMab of the episode.
 
-The forced claim and the refresh in progress are exclusive between the ranks,
-so the other rank always meets a + 60 and the first RFM on the subchannel meets
-63. In same-bank mode an unforced REFsb issued before a ends within tRFCsb (46
-cycles), so the RFM of that rank follows within 52 cycles, which is inside the
-first rule. Episodes that start before the rank's post-reset PREA has completed,
-and stop bounds above 34, are exempt. Every episode start is checked, a
-follow-on included.
+A REFsb leaves the other bank sets open, so a PREA and tRP can follow the last
+REFsb before the RFMab. The forced claim and the refresh in progress are
+exclusive between the ranks, so one rank always meets the first rule, or its
+own last rule when that applies, and the first RFMab on the subchannel is on
+the bus no later than that. When both ranks are inside tRFM at a, only the
+bounds of the ranks apply.
+
+The rules hold while tRFC1, tRFCsb and tRFM are each at least 8 cycles and tRFM
+is at least R + 2 cycles. A sequencer takes 8 cycles from the last command of
+one job to the first command of the next, and a second RFMab of the other rank
+R + 1 cycles after its first would cost a second arbitration loss. The default
+timing set is well inside this range, and the scaled timing set of the proof
+harness (Formal verification, section 3) is outside it. Episodes that start
+before the rank's post-reset PREA has completed are exempt. Every episode start
+is checked, a follow-on included.
 
 An ALERT that is low when reset ends starts an episode at once. Its RFMs issue
 after the post-reset quiet time and the post-reset PREA, which are covered by
 section 5. Demand episodes run, and meet the bound of this section, while
-ENABLE is 0. The RFM grid is stopped while ENABLE is 0, so a periodic hold gets
-its first scheduled RFM only after ENABLE is set.
+ENABLE is 0. No slot of the RFM grid starts while ENABLE is 0, so a periodic
+hold gets no scheduled RFM then other than those still owed by a slot that
+started before ENABLE was cleared (section 6.1).
 
-``hz_prac`` carries a monitor for this bound: a counter starts at 3 in the
-detection cycle of every episode that finds no episode active in demand mode,
-counts every cycle, and stops at the first RFMab on the issued bus. An immediate
-assertion and a concurrent assertion check that it never exceeds 63. Episodes
-that start within the post-reset quiet time, and stop bounds above 34, are
-exempt. The monitor also starts, at 1, in cycle x + 1 of section 6.4, in which
-a periodic hold becomes a demand episode, so it bounds the first RFMab by
-x + 63.
-``hz_refresh`` also instantiates ``hz_refresh_alert_check`` once per rank,
-which applies the rules above to that rank's first RFMab and asserts
-``a_rank_alert_bound`` in the cycle the bound runs out. The checker is compiled
-only for simulation.
+``hz_refresh`` instantiates ``hz_refresh_alert_check`` once per rank. The
+checker takes the live timing registers and applies the rules above. It asserts
+``a_rank_alert_bound`` in the cycle in which the bound of its rank runs out, and
+``a_subchannel_alert_bound`` when no RFMab of either rank has reached the bus
+by the subchannel bound. The checker is compiled only for simulation. ``hz_prac``
+does not see the timing registers and carries no check of this bound.
 
 3.3 Episode timeline
 --------------------
@@ -546,28 +563,51 @@ REFab      1        e + floor(tREFI / 8) + floor(tREFI / 2) + 4 + k x tREFI
 
 Each slot carries ``rfm_count`` RFMs. The first is on the bus at the slot cycle
 and each further one in the first cycle tRFM allows (123 cycles apart at 980
-nCK). When two scheduled commands of one rank collide, the later one issues in
-the first cycle after the earlier one's tRFM or tRFC1, which depends on the grid
-alone. A REFab slot and an RFMab slot of one rank in the same cycle issue the
-REFab first. When both ranks have a scheduled command in the same cycle, rank 0
-goes first and rank 1 follows one cycle later. Postponement and pull-in are
-off, and catch-up refreshes are not issued in periodic mode. A demand refresh
-job whose REF is not decided when periodic mode goes live is dropped and
-releases its blocks, so it cannot meet the other rank's scheduled REFab inside
-its tRFC1. The grid issues one REFab per rank in every interval, so at every
-boundary the refresh debt of section 2 is back at the value it had when
-periodic mode took effect, and demand mode continues from it. The debt is
-restarted at P only when REF_EN is set, because a restart at each switch to
-demand mode would issue P refreshes ahead of the DRAM's schedule every time.
+nCK). A scheduled command is on the bus in the first cycle, from the bus cycle
+of its slot on, in which the following conditions hold:
 
-A scheduled command waits for at most one slot of the other kind when P and
-tREFI are each long enough for the RFMs of one slot, one REFab and the quiet
-window, which also covers the cycles lost to the other rank's scheduled
-commands. P and tREFI must therefore each be at least rfm_count x
-ceil(tRFM / 8) + ceil(tRFC1 / 8) + ``prd_quiet`` cycles (628 at the default
-timing set with four RFMs). With a shorter period the scheduled commands can
-fall later from period to period until three of them collide, and the RFMs
-still owed from one slot can then be dropped.
+* every earlier scheduled command of its rank is on the bus and its tRFM or
+  tRFC1 has ended, where a REFab slot and an RFMab slot of one rank in the same
+  cycle count the REFab as the earlier one,
+* for a REFab, the other rank's last REF is on the bus at least ceil(tRFC1 / 8)
+  cycles earlier, or ceil(tRFCsb / 8) if that REF was a REFsb (104 and 46 at
+  the default timing set), so that its window, counted from its REF decision,
+  has ended.
+
+When both ranks have a scheduled command that can issue in the same cycle, rank
+0 goes first and rank 1 follows one cycle later. The second condition keeps the
+two ranks out of a refresh together (section 2), and a REFab that waits for it
+is not late (section 6.1.2). In periodic mode the other rank's last REF is its
+scheduled REFab, so every scheduled command issues in a cycle given by the grid
+and the timing registers alone. The one exception is the first scheduled REFab
+of rank 0 after a switch to periodic mode, which can wait for a demand refresh
+of rank 1 decided before the switch, and so depend on traffic, when
+floor(tREFI / 8) + 1 is less than the window of that refresh. Scheduled
+commands still owed when ENABLE is cleared (the remaining RFMs of a slot that
+has started, and a command waiting behind them) still issue by these
+conditions, and a command of the restarted grid that meets them waits as in a
+collision.
+
+Postponement and pull-in are off, and catch-up refreshes are not issued in
+periodic mode. A demand refresh job whose REF is not decided when periodic mode
+goes live is dropped and releases its blocks. The grid issues one REFab per rank
+in every interval, so at every boundary the refresh debt of section 2 is back
+at the value it had when periodic mode took effect, and demand mode continues
+from it. The debt is restarted at P only when REF_EN is set, because a restart
+at each switch to demand mode would issue P refreshes ahead of the DRAM's
+schedule every time.
+
+The second condition adds at most one tRFC1 window of the other rank to the wait
+of a REFab, and so to the wait of an RFM slot of its rank that meets that REFab.
+A scheduled command then waits for at most one slot of the other kind of its
+rank and one tRFC1 window of the other rank when P and tREFI are each long
+enough for the RFMs of one slot, two REFabs and the quiet window, which also
+covers the cycles lost to the other rank's scheduled commands in the same cycle.
+P and tREFI must therefore each be at least rfm_count x ceil(tRFM / 8) + 2 x
+ceil(tRFC1 / 8) + ``prd_quiet`` cycles (732 at the default timing set with four
+RFMs, 486 with two and 363 with one). With a shorter period the scheduled
+commands can fall later from period to period until three of them collide, and
+the RFMs still owed from one slot or a REFab can then be dropped.
 
 6.1.1 Quiet window
 ^^^^^^^^^^^^^^^^^^
@@ -789,13 +829,13 @@ periodic mode                  scheduled RFMabs do not move its end check (secti
                                scheduled RFMs clear the ALERT.
 =============================  ===================================================
 
-After a switch to demand mode, the first RFMab on the bus follows cycle x within
-the per-rank bound of section 3.2, within 63 cycles for a stop bound of at
-most 34. A scheduled RFMab that is still
-inside its tRFM in cycle x delays its rank's demand RFM until that tRFM ends,
-and the ``hz_prac`` monitor exempts such a switch. The per-rank checker keeps
-it and expects the demand RFM by the fourth rule of section 3.2, which also
-covers the slot RFMab of a quiet window that reaches the bus in x + 1. A quiet
+After a switch to demand mode, the first RFM request in x + 1 is the episode
+start a of section 3.2, so the first RFMab of each rank follows within the
+bounds of that section (by x + 61 at the default timing set and a stop bound of
+at most 34). A scheduled RFMab that is still inside its tRFM in cycle x delays
+its rank's demand RFM until that tRFM ends, by the last rule of section 3.2,
+which also covers the slot RFMab of a quiet window that reaches the bus in
+x + 1. A quiet
 window takes the mode at its first cycle and completes with its slot even if
 the mode changes inside it.
 
@@ -878,6 +918,8 @@ t_alert_ref_due(_sb)       ALERT just before a refresh falls due, RFM before ref
 t_alert_burst(_end)        Second ALERT during an RFM burst, follow-on without stop bound
 t_alert_reset              ALERT low when reset ends
 t_alert_bound(_sb)         63 cycles on every episode at B = 34, WR-only traffic
+t_alert_bound_timing       tRP of 92 nCK, tWR of 78 nCK and B = 31, first RFMab of rank 0 held
+                           to the first rule of section 3.2 (66 cycles), rank 1's to 65
 t_alert_held(_sb)          ALERT_n held low with four RFMs per episode, debt within P + 1
 t_periodic(_burst)         Every scheduled command on its grid cycle, cap, no late slot
 t_periodic_alert           ALERT in periodic mode, no RFM off the grid
@@ -951,9 +993,10 @@ formal proofs cover the first RFM on the subchannel only.
 The activation cap relies on tRP being at least three cycles, so that a bank
 closed by a PRE is blocked before its next ACT can be picked.
 
-The 63-cycle bound of section 3.2 is stated for the default timing set. A
-longer CWL + tWR or tRP lowers the largest stop bound by the same number of
-cycles.
+The 63 cycles of the requirements are met at the default timing set with a
+stop bound of at most 34. A longer CWL + tWR or tRP lowers that stop bound by
+the same number of cycles, and section 3.2 gives the bound at other timing
+values.
 
 The mode switch tests of ``tb_hz_prac`` let the testbench act as both
 sequencers, so the 63-cycle bound after a switch to demand mode is checked

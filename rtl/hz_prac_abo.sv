@@ -221,56 +221,11 @@ module hz_prac_abo
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  // ALERT-to-RFM monitor. It starts at the detection register, three cycles
-  // after ALERT_n fell, and stops at the first RFMab on the issued bus. The
-  // post-reset quiet time and stop bounds above the budget are exempt.
-  localparam int MON_W = 8;
-  localparam int RESET_GRACE = RESET_QUIET_CYCLES + 16;
+  // i_rfm_busy and i_rfm_on_bus are not read here. The ALERT-to-RFM bound
+  // depends on the timing registers, so hz_refresh_alert_check checks it.
+  logic unused_rfm;
 
-  logic [MON_W-1:0] mon_count_r;
-  logic             mon_active_r;
-  logic [      9:0] mon_age_r;
-  logic             mon_rfm_seen;
-
-  assign mon_rfm_seen = i_rfm_on_bus;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mon_count_r  <= '0;
-      mon_active_r <= 1'b0;
-      mon_age_r    <= '0;
-    end else begin
-      if (int'(mon_age_r) < RESET_GRACE) begin
-        mon_age_r <= mon_age_r + 1'b1;
-      end
-      if ((state_r == EP_IDLE) && (state_nxt == EP_STOP)) begin
-        mon_active_r <= (int'(mon_age_r) >= RESET_GRACE) && (int'(i_stop_bound) <= STOP_BOUND_MAX);
-        mon_count_r  <= MON_W'(3);
-      end else if ((state_r == EP_HOLD) && (state_nxt == EP_STOP)) begin
-        // Counted from the safe point. A scheduled RFM still inside tRFM
-        // delays its rank, so such a switch is exempt.
-        mon_active_r <= (int'(mon_age_r) >= RESET_GRACE) && (int'(i_stop_bound) <= STOP_BOUND_MAX) &&
-            (i_rfm_busy == '0);
-        mon_count_r <= MON_W'(1);
-      end else if (mon_active_r) begin
-        if (mon_rfm_seen) begin
-          mon_active_r <= 1'b0;
-        end else if (mon_count_r != '1) begin
-          mon_count_r <= mon_count_r + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_rst_n && mon_active_r) begin
-      a_alert_bound_imm : assert (int'(mon_count_r) <= ALERT_BOUND);
-    end
-  end
-
-  a_alert_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                   mon_active_r |-> (int'(mon_count_r) <= ALERT_BOUND));
+  assign unused_rfm = ^{i_rfm_busy, i_rfm_on_bus};
 
   // Requests come in pairs: arm at the start, drain max(B, 2) - 1 cycles
   // later, B being what is left of the stop bound at the arm

@@ -76,6 +76,7 @@ module hz_refresh
   // ===========================================================================
   // Sequencers
   // ===========================================================================
+  seq_req_t                      rank_req          [NUM_RANKS];
   seq_req_t                      seq_req           [NUM_RANKS];
   logic     [     NUM_RANKS-1:0] seq_grant;
   logic     [     NUM_RANKS-1:0] seq_act_block;
@@ -146,7 +147,7 @@ module hz_refresh
         .i_rdy_presb      (rdy_presb),
         .i_bank_open      (i_bank_open[BASE+:BANKS_PER_RANK]),
         .i_bank_opened    (opened_r[BASE+:BANKS_PER_RANK]),
-        .o_req            (seq_req[r]),
+        .o_req            (rank_req[r]),
         .i_grant          (seq_grant[r]),
         .o_act_block      (seq_act_block[r]),
         .o_col_block      (seq_col_block[r]),
@@ -181,10 +182,7 @@ module hz_refresh
         .i_forced      (ref_force[r]),
         .i_same_bank   (i_ctrl.ref_same_bank),
         .i_stop_bound  (i_ctrl.stop_bound),
-        .i_rfc1_cycles (nck_to_cycles(i_timing.t_rfc1)),
-        .i_rfcsb_cycles(nck_to_cycles(i_timing.t_rfcsb)),
-        .i_rfm_cycles  (nck_to_cycles(i_timing.t_rfm)),
-        .i_rp_cycles   (nck_to_cycles(i_timing.t_rp)),
+        .i_timing      (i_timing),
         .i_issued1     (i_issued1)
     );
 `endif
@@ -400,6 +398,21 @@ module hz_refresh
   // would otherwise delay the first RFM on the subchannel by its PREA.
   logic arb_turn_r;
   logic tie;
+
+  // Hold a REFab or REFsb while the other rank is in a refresh job or inside
+  // its tRFC1 or tRFCsb window. The demand policy covers only the refreshes it
+  // starts, and a scheduled REFab pushed late by its own rank's RFMs can
+  // otherwise meet the other rank's.
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_ref_wait
+    logic ref_cmd;
+
+    assign ref_cmd = (rank_req[r].cmd == CMD_REFAB) || (rank_req[r].cmd == CMD_REFSB);
+
+    always_comb begin
+      seq_req[r]       = rank_req[r];
+      seq_req[r].valid = rank_req[r].valid && !(ref_cmd && seq_in_refresh[NUM_RANKS-1-r]);
+    end
+  end
 
   always_comb begin
     seq_grant = '0;

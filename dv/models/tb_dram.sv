@@ -145,6 +145,12 @@ module tb_dram
     m.prac.configure(threshold, rfm_needed, abo_delay, trfm_ns, release_at_end);
   endfunction
 
+  function automatic void set_alert_bound(int stop_bound, bit same_bank);
+    tb_dram_core m;
+    m = model();
+    m.prac.set_alert_bound(stop_bound, same_bank);
+  endfunction
+
   function automatic void set_phy_rdlat(int cycles);
     tb_dram_core m;
     m = model();

@@ -45,6 +45,7 @@ class tb_dram_core;
   function void set_timing(timing_cfg_t t);
     tim = t;
     timing.set_timing(t);
+    prac.tim        = t;
     phy.t_wrdata    = int'(t.t_wrdata);
     phy.t_rddata_en = int'(t.t_rddata_en);
   endfunction
@@ -108,6 +109,10 @@ class tb_dram_core;
     $display("tb_dram: bursts written %0d, read %0d", phy.bursts_written, phy.bursts_read);
     $display("tb_dram: ALERT_n fell %0d times (%0d across a reset), %0d RFMab, peak row count %0d",
              prac.falls, prac.waived_falls, prac.rfm_cycles.size(), prac.peak);
+    if (prac.unbounded_falls != 0) begin
+      $display("tb_dram: %0d falls unchecked, timing outside the range of the ALERT-to-RFM bound",
+               prac.unbounded_falls);
+    end
     line = "tb_dram: ACT per domain";
     foreach (prac.act_by_domain[d]) begin
       if (prac.act_by_domain[d] != 0)

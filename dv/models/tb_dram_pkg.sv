@@ -11,10 +11,15 @@ package tb_dram_pkg;
   // ===========================================================================
   localparam int BURST_NCK = 8;
   localparam int TCK_PS = 357;
-  localparam int ABO_WINDOW = 63;  // controller cycles, 180 ns
+  localparam int ABO_WINDOW = 63;  // tABO_ACT, controller cycles, 180 ns
   localparam int ALERT_DETECT = 3;  // fall of ALERT_n to the controller's episode start
+  localparam int ALERT_FIXED = 6;  // detection, last command and one arbitration loss
+  localparam int ALERT_STOP_AB = 2;  // least stop term, all-bank
+  localparam int ALERT_STOP_SB = 4;  // least stop term, same-bank
+  localparam int ALERT_STEP = 4;  // least drain and tRP terms
+  localparam int ALERT_JOB_GAP = 8;  // least tRFC1, tRFCsb and tRFM for the bound
   localparam int REFAB_EXEMPT = 1;  // REFab in progress, tRFC1 end to the first RFMab
-  localparam int FORCED_EXEMPT = 2;  // forced unit, tRFC and tRP end to the first RFMab
+  localparam int FORCED_EXEMPT = 2;  // REFsb or forced unit, tRFC and tRP end to the first RFMab
   localparam int RFM_EXEMPT = 1;  // RFMab in progress, tRFM end to the first RFMab
   localparam int CA_HISTORY_NCK = 16;
   localparam int DQ_HISTORY_NCK = 128;
@@ -25,6 +30,7 @@ package tb_dram_pkg;
   localparam int DEFAULT_TRFM_NS = 350;
   localparam int DEFAULT_PHY_RDLAT = 2;
   localparam int DEFAULT_ROWS = 65536;
+  localparam int DEFAULT_STOP_BOUND = 34;
 
   typedef logic [BLOCK_ADDR_W-1:0] block_t;
   typedef logic [AXI_DATA_W-1:0] burst_data_t;
@@ -153,6 +159,64 @@ package tb_dram_pkg;
 
   function automatic int ns_to_nck(int ns);
     return (ns * 1000 + TCK_PS / 2) / TCK_PS;
+  endfunction
+
+  function automatic int nck_cycles(int nck);
+    return (nck + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE;
+  endfunction
+
+  // ===========================================================================
+  // ALERT-to-RFM bound (Refresh, RFM and ALERT Back-Off, section 3.2)
+  // ===========================================================================
+  function automatic int alert_step(int nck);
+    return (nck_cycles(nck) < ALERT_STEP) ? ALERT_STEP : nck_cycles(nck);
+  endfunction
+
+  function automatic int alert_precharge(timing_cfg_t t);
+    return alert_step(int'(t.t_rp));
+  endfunction
+
+  // Fall of ALERT_n to the first RFMab of a rank, 6 + S + D + R
+  function automatic int alert_total(timing_cfg_t t, int stop_bound, bit same_bank);
+    int least;
+    least = same_bank ? ALERT_STOP_SB : ALERT_STOP_AB;
+    return ALERT_FIXED + ((stop_bound < least) ? least : stop_bound) +
+        alert_step(int'(t.t_cwl) + 8 + int'(t.t_wr)) + alert_precharge(t);
+  endfunction
+
+  function automatic bit alert_bound_holds(timing_cfg_t t);
+    int job_least;
+    job_least = nck_cycles(int'(t.t_rfc1));
+    if (nck_cycles(int'(t.t_rfcsb)) < job_least) job_least = nck_cycles(int'(t.t_rfcsb));
+    if (nck_cycles(int'(t.t_rfm)) < job_least) job_least = nck_cycles(int'(t.t_rfm));
+    return job_least >= ALERT_JOB_GAP && nck_cycles(int'(t.t_rfm)) >= alert_precharge(t) + 2;
+  endfunction
+
+  // First RFMab on the subchannel. A rank with no refresh in progress and no
+  // forced unit meets the first rule or its own tRFM rule (free_limit). Every
+  // rank counts when none is free, and only the rank bounds apply when every
+  // rank is inside tRFM at the episode start.
+  function automatic longint alert_subchannel_limit(
+      longint first, longint free_limit[NUM_RANKS], bit in_refresh[NUM_RANKS],
+      bit in_rfm[NUM_RANKS], output bit checked);
+    longint limit;
+    bit     any_free;
+    bit     all_rfm;
+    checked  = 1'b0;
+    any_free = 1'b0;
+    all_rfm  = 1'b1;
+    limit    = first;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      any_free |= !in_refresh[r];
+      all_rfm &= in_rfm[r];
+    end
+    if (all_rfm) return first;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (any_free && in_refresh[r]) continue;
+      if (!checked || free_limit[r] < limit) limit = free_limit[r];
+      checked = 1'b1;
+    end
+    return (limit < first) ? first : limit;
   endfunction
 
   // ===========================================================================

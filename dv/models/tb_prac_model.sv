@@ -15,6 +15,9 @@ class tb_prac_model;
   int          trfm_nck;
   bit          release_at_end;
   int          rows_per_bank;
+  timing_cfg_t tim;
+  int          stop_bound;
+  bit          same_bank;
 
   // ===========================================================================
   // Counters, per bank and row
@@ -34,6 +37,8 @@ class tb_prac_model;
 
   bit          wire_low;
   longint      fall_cycle;
+  longint      fall_first;
+  bit          fall_bounded;
   bit          rfm_seen;
   bit          rfm_late;
   bit          waived;
@@ -47,8 +52,11 @@ class tb_prac_model;
   bit          rank_due       [  NUM_RANKS];
   bit          rank_waived    [  NUM_RANKS];
   longint      rank_fall      [  NUM_RANKS];
+  longint      rank_first     [  NUM_RANKS];
   longint      refab_cycle    [  NUM_RANKS];
   longint      refab_end      [  NUM_RANKS];
+  longint      refsb_cycle    [  NUM_RANKS];
+  longint      refsb_end      [  NUM_RANKS];
   longint      rfm_cycle      [  NUM_RANKS];
   longint      rfm_end        [  NUM_RANKS];
   longint      forced_end     [  NUM_RANKS];
@@ -63,6 +71,7 @@ class tb_prac_model;
   // ===========================================================================
   int unsigned falls;
   int unsigned waived_falls;
+  int unsigned unbounded_falls;
   int unsigned act_by_domain  [NUM_DOMAINS];
   int unsigned act_total;
   longint      rfm_cycles     [          $];
@@ -76,14 +85,20 @@ class tb_prac_model;
     trfm_nck       = ns_to_nck(DEFAULT_TRFM_NS);
     release_at_end = 0;
     rows_per_bank  = DEFAULT_ROWS;
+    tim            = TIMING_RESET;
+    stop_bound     = DEFAULT_STOP_BOUND;
+    same_bank      = 0;
     peak           = 0;
     wire_low       = 0;
     fall_cycle     = 0;
+    fall_first     = 0;
+    fall_bounded   = 1;
     rfm_seen       = 0;
     rfm_late       = 0;
     waived         = 0;
     falls          = 0;
     waived_falls   = 0;
+    unbounded_falls = 0;
     act_total      = 0;
     rank_checks    = 0;
     foreach (act_by_domain[d]) act_by_domain[d] = 0;
@@ -91,8 +106,11 @@ class tb_prac_model;
       rank_due[r]       = 0;
       rank_waived[r]    = 0;
       rank_fall[r]      = 0;
+      rank_first[r]     = 0;
       refab_cycle[r]    = -1;
       refab_end[r]      = -1;
+      refsb_cycle[r]    = -1;
+      refsb_end[r]      = -1;
       rfm_cycle[r]      = -1;
       rfm_end[r]        = -1;
       forced_end[r]     = -1;
@@ -119,6 +137,12 @@ class tb_prac_model;
     for (int r = 0; r < NUM_RANKS; r++) begin
       if (!asserted[r]) acts_since[r] = abo_delay;
     end
+  endfunction
+
+  // Controller settings of the ALERT bounds, taken at each fall
+  function void set_alert_bound(int stop_bound, bit same_bank);
+    this.stop_bound = stop_bound;
+    this.same_bank  = same_bank;
   endfunction
 
   // ===========================================================================
@@ -178,15 +202,20 @@ class tb_prac_model;
       end
     end
 
-    if (wire_low && !rfm_seen) begin
+    // An RFMab on the bus by a + 2 was decided before the episode and only
+    // moves the bound by its tRFM
+    if (wire_low && !rfm_seen && c.cycle > fall_cycle + ALERT_DETECT + 2) begin
+      longint limit;
+      bit     checked;
       rfm_seen = 1;
-      if (!waived && !rfm_late && c.cycle > fall_cycle + ABO_WINDOW) begin
+      limit = subchannel_deadline(checked);
+      if (!waived && !rfm_late && fall_bounded && checked && c.cycle > limit) begin
         log.violation("ALERT RFM", cmd_text(c), $sformatf("ALERT_n low since cycle %0d", fall_cycle
-                      ), $sformatf("%0d > %0d cycles", c.cycle - fall_cycle, ABO_WINDOW));
+                      ), $sformatf("first RFMab due by cycle %0d", limit));
       end
     end
 
-    if (rank_due[c.rank]) begin
+    if (rank_due[c.rank] && c.cycle > rank_fall[c.rank] + ALERT_DETECT + 2) begin
       rank_due[c.rank] = 0;
       if (!rank_waived[c.rank]) begin
         rank_checks++;
@@ -203,7 +232,7 @@ class tb_prac_model;
 
     // Recorded after the check, so that it moves only the bounds of later falls
     rfm_cycle[c.rank] = c.cycle;
-    rfm_end[c.rank]   = c.cycle + (t_rfm + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE;
+    rfm_end[c.rank]   = c.cycle + nck_cycles(t_rfm);
 
     if (asserted[c.rank] && !release_wait[c.rank]) begin
       rfm_received[c.rank]++;
@@ -245,36 +274,41 @@ class tb_prac_model;
   // ===========================================================================
   // REFab and REFsb
   // ===========================================================================
-  // The REFab in progress at the episode start (on the bus by a + 2) and the
-  // unit of a forced claim held at a move the rank's bound. A refresh decided
-  // at or after a is abandoned unless forced, so the first unit after a + 2 is
-  // taken as the forced one: one REFab, or REFsb in bank index order up to the
-  // last index. A refresh after that unit moves nothing.
+  // The REFab or REFsb in progress at the episode start (on the bus by a + 2)
+  // and the unit of a forced claim held at a move the rank's bound. A refresh
+  // decided at or after a is abandoned unless forced, so the first unit after
+  // a + 2 is taken as the forced one: one REFab, or REFsb in bank index order
+  // up to the last index. A refresh after that unit moves nothing.
   function void refresh(dram_cmd_t c, int t_rfc, int t_rp);
     longint ends;
-    bit     same_bank;
+    bit     is_refsb;
     bit     continues;
+    bit     after_start;
 
-    ends      = c.cycle + (t_rfc + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE;
-    same_bank = (c.cmd == CMD_REFSB);
+    ends        = c.cycle + nck_cycles(t_rfc);
+    is_refsb    = (c.cmd == CMD_REFSB);
+    after_start = rank_due[c.rank] && c.cycle > rank_fall[c.rank] + ALERT_DETECT + 2;
 
-    if (rank_due[c.rank] && c.cycle > rank_fall[c.rank] + ALERT_DETECT + 2) begin
+    if (after_start) begin
       if (forced_next[c.rank] == UNIT_NONE) begin
-        continues = !same_bank || c.ba == 0 || last_set[c.rank] == c.ba - 1;
+        continues = !is_refsb || c.ba == 0 || last_set[c.rank] == c.ba - 1;
       end else begin
-        continues = same_bank && forced_next[c.rank] == c.ba;
+        continues = is_refsb && forced_next[c.rank] == c.ba;
       end
       if (continues) begin
         if (forced_next[c.rank] == UNIT_NONE) forced_first[c.rank] = c.cycle;
-        forced_end[c.rank]  = ends + (t_rp + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE + FORCED_EXEMPT;
-        forced_next[c.rank] = same_bank ? c.ba + 1 : UNIT_DONE;
+        forced_end[c.rank]  = ends + alert_step(t_rp) + FORCED_EXEMPT;
+        forced_next[c.rank] = is_refsb ? c.ba + 1 : UNIT_DONE;
       end else begin
         forced_next[c.rank] = UNIT_DONE;
       end
     end
 
-    if (same_bank) begin
-      last_set[c.rank] = c.ba;
+    if (is_refsb) last_set[c.rank] = c.ba;
+    if (after_start && !rank_waived[c.rank]) return;
+    if (is_refsb) begin
+      refsb_cycle[c.rank] = c.cycle;
+      refsb_end[c.rank]   = ends;
     end else begin
       refab_cycle[c.rank] = c.cycle;
       refab_end[c.rank]   = ends;
@@ -284,12 +318,19 @@ class tb_prac_model;
   // Limit from the rank's own refreshes, and the cycle of the refresh that gives it
   function longint refresh_limit(int rank, output longint from);
     longint limit;
-    limit = rank_fall[rank] + ABO_WINDOW;
+    longint start;
+    limit = rank_first[rank];
+    start = rank_fall[rank] + ALERT_DETECT;
     from  = -1;
-    if (refab_cycle[rank] >= 0 && refab_cycle[rank] <= rank_fall[rank] + ALERT_DETECT + 2 &&
+    if (refab_cycle[rank] >= 0 && refab_cycle[rank] <= start + 2 &&
         refab_end[rank] + REFAB_EXEMPT > limit) begin
       limit = refab_end[rank] + REFAB_EXEMPT;
       from  = refab_cycle[rank];
+    end
+    if (refsb_cycle[rank] >= 0 && refsb_cycle[rank] <= start + 2 &&
+        refsb_end[rank] + alert_precharge(tim) + FORCED_EXEMPT > limit) begin
+      limit = refsb_end[rank] + alert_precharge(tim) + FORCED_EXEMPT;
+      from  = refsb_cycle[rank];
     end
     if (forced_end[rank] > limit) begin
       limit = forced_end[rank];
@@ -310,13 +351,39 @@ class tb_prac_model;
     other = 1 - rank;
     if (from >= 0 && rank_fall[other] == rank_fall[rank]) begin
       void'(refresh_limit(other, other_from));
-      if (other_from >= 0 && other_from < from) limit = rank_fall[rank] + ABO_WINDOW;
+      if (other_from >= 0 && other_from < from) limit = rank_first[rank];
     end
     if (rfm_cycle[rank] >= 0 && rfm_cycle[rank] <= rank_fall[rank] + ALERT_DETECT + 2 &&
         rfm_end[rank] + RFM_EXEMPT > limit) begin
       limit = rfm_end[rank] + RFM_EXEMPT;
     end
     return limit;
+  endfunction
+
+  // A refresh in progress at the episode start or a forced unit after it
+  function bit refresh_applies(int rank, longint start);
+    if (refab_cycle[rank] >= 0 && refab_cycle[rank] <= start + 2 && refab_end[rank] > start)
+      return 1;
+    if (refsb_cycle[rank] >= 0 && refsb_cycle[rank] <= start + 2 && refsb_end[rank] > start)
+      return 1;
+    return rank_fall[rank] == fall_cycle && forced_end[rank] >= 0;
+  endfunction
+
+  function longint subchannel_deadline(output bit checked);
+    longint start;
+    longint free_limit[NUM_RANKS];
+    bit     in_refresh[NUM_RANKS];
+    bit     in_rfm    [NUM_RANKS];
+    start = fall_cycle + ALERT_DETECT;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      in_rfm[r]     = rfm_cycle[r] >= 0 && rfm_cycle[r] <= start + 2 && rfm_end[r] > start;
+      free_limit[r] = fall_first;
+      if (in_rfm[r] && rfm_end[r] + RFM_EXEMPT > fall_first) begin
+        free_limit[r] = rfm_end[r] + RFM_EXEMPT;
+      end
+      in_refresh[r] = refresh_applies(r, start);
+    end
+    return alert_subchannel_limit(fall_first, free_limit, in_refresh, in_rfm, checked);
   endfunction
 
   // ===========================================================================
@@ -332,16 +399,20 @@ class tb_prac_model;
     low = 0;
     for (int r = 0; r < NUM_RANKS; r++) low |= asserted[r];
     if (low && !wire_low) begin
-      fall_cycle = cycle + 1;
+      fall_cycle   = cycle + 1;
+      fall_first   = fall_cycle + alert_total(tim, stop_bound, same_bank);
+      fall_bounded = alert_bound_holds(tim);
       falls++;
+      if (!fall_bounded) unbounded_falls++;
       rfm_seen = 0;
       rfm_late = 0;
       waived   = 0;
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (!rank_due[r] || rank_waived[r]) begin
           rank_due[r]    = 1;
-          rank_waived[r] = 0;
+          rank_waived[r] = !fall_bounded;
           rank_fall[r]   = fall_cycle;
+          rank_first[r]  = fall_first;
           forced_end[r]   = -1;
           forced_first[r] = -1;
           forced_next[r]  = UNIT_NONE;
@@ -350,16 +421,21 @@ class tb_prac_model;
     end
     wire_low = low;
 
-    // An episode that overlaps a controller reset has no 63-cycle bound
+    // An episode that overlaps a controller reset has no bound
     if (wire_low && in_reset && !waived) begin
       waived = 1;
       waived_falls++;
     end
 
-    if (wire_low && !rfm_seen && !rfm_late && !waived && cycle >= fall_cycle + ABO_WINDOW) begin
-      log.violation("ALERT RFM", "no RFMab", $sformatf("ALERT_n low since cycle %0d", fall_cycle),
-                    $sformatf("%0d cycles without RFMab", ABO_WINDOW + 1));
-      rfm_late = 1;
+    if (wire_low && !rfm_seen && !rfm_late && !waived && fall_bounded) begin
+      longint limit;
+      bit     checked;
+      limit = subchannel_deadline(checked);
+      if (checked && cycle >= limit) begin
+        log.violation("ALERT RFM", "no RFMab", $sformatf("ALERT_n low since cycle %0d", fall_cycle),
+                      $sformatf("first RFMab due by cycle %0d", limit));
+        rfm_late = 1;
+      end
     end
 
     // Per rank, a waiver or a reset covers the fall it was given for

@@ -7,8 +7,6 @@ package tb_monitor_pkg;
   import hz_pkg::*;
   import tb_pkg::*;
 
-  localparam int ALERT_TO_RFM_MAX = 63;
-
   class tb_monitor;
     longint signed   now;
     bit              in_reset;
@@ -33,11 +31,21 @@ package tb_monitor_pkg;
     longint unsigned cmd_count;
 
     // ALERT to first RFM
+    timing_cfg_t     alert_timing;
+    int              alert_stop_bound;
+    bit              alert_same_bank;
     bit              alert_prev;
     bit              alert_wait;
     longint signed   alert_fall;
+    longint signed   alert_first;
+    bit              alert_bounded;
+    int unsigned     alert_unbounded;
     int unsigned     episodes;
     longint signed   max_alert_latency;
+    longint signed   last_refab        [NUM_RANKS];
+    longint signed   last_refsb        [NUM_RANKS];
+    longint signed   last_rfm          [NUM_RANKS];
+    bit              forced_ref        [NUM_RANKS];
 
     // Maintenance close behind scheduler commands to its banks
     longint signed   last_act          [NUM_BANKS];
@@ -73,6 +81,10 @@ package tb_monitor_pkg;
       alert_prev = 1;
       alert_wait = 0;
       alert_fall = 0;
+      alert_first = 0;
+      alert_bounded = 1;
+      alert_unbounded = 0;
+      set_alert_bound(TIMING_RESET, tb_dram_pkg::DEFAULT_STOP_BOUND, 0);
       last_ref_cycle = -1;
       release_cycle = 0;
       first_ar = -1;
@@ -102,8 +114,19 @@ package tb_monitor_pkg;
         prea_count[r] = 0;
         want_prea[r]  = 0;
         first_prea[r] = -1;
+        last_refab[r] = -1;
+        last_refsb[r] = -1;
+        last_rfm[r]   = -1;
+        forced_ref[r] = 0;
       end
       clear_banks();
+    endfunction
+
+    // Settings of the first-RFM bound, taken at each fall
+    function void set_alert_bound(timing_cfg_t t, int stop_bound, bit same_bank);
+      alert_timing     = t;
+      alert_stop_bound = stop_bound;
+      alert_same_bank  = same_bank;
     endfunction
 
     function void error(string text);
@@ -186,27 +209,65 @@ package tb_monitor_pkg;
         CMD_REFAB, CMD_REFSB: begin
           ref_count[rank]++;
           last_ref_cycle = now;
+          if (alert_wait && after_start()) forced_ref[rank] = 1;
+          if (cmd == CMD_REFAB) last_refab[rank] = now;
+          else last_refsb[rank] = now;
         end
         CMD_RFMAB: begin
           rfm_count[rank]++;
-          if (alert_wait) begin
+          if (alert_wait && after_start()) begin
             longint signed latency;
+            longint signed limit;
+            bit            checked;
             latency = now - alert_fall;
+            limit   = alert_deadline(checked);
             if (latency > max_alert_latency) max_alert_latency = latency;
-            if (latency > ALERT_TO_RFM_MAX) begin
+            if (alert_bounded && checked && now > limit) begin
               error($sformatf(
-                    "first RFM %0d cycles after ALERT_n fell in cycle %0d: expected <= %0d",
+                    "first RFM %0d cycles after ALERT_n fell in cycle %0d: expected by cycle %0d",
                     latency,
                     alert_fall,
-                    ALERT_TO_RFM_MAX
+                    limit
                     ));
             end
             alert_wait = 0;
           end
+          last_rfm[rank] = now;
         end
         default: ;
       endcase
       if (capture && is_read_cmd(cmd)) col_cycles.push_back(now);
+    endfunction
+
+    // An RFMab or refresh on the bus by a + 2 was decided before the episode
+    local function bit after_start();
+      return now > alert_fall + tb_dram_pkg::ALERT_DETECT + 2;
+    endfunction
+
+    // First RFM on the subchannel (Refresh, RFM and ALERT Back-Off, section 3.2)
+    local function longint signed alert_deadline(output bit checked);
+      longint signed start;
+      longint        free_limit[NUM_RANKS];
+      bit            in_refresh[NUM_RANKS];
+      bit            in_rfm    [NUM_RANKS];
+      int            rfm_cycles;
+      rfm_cycles = tb_dram_pkg::nck_cycles(int'(alert_timing.t_rfm));
+      start      = alert_fall + tb_dram_pkg::ALERT_DETECT;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        in_rfm[r] = last_rfm[r] >= 0 && last_rfm[r] <= start + 2 &&
+            last_rfm[r] + rfm_cycles > start;
+        free_limit[r] = alert_first;
+        if (in_rfm[r] && last_rfm[r] + rfm_cycles + tb_dram_pkg::RFM_EXEMPT > alert_first) begin
+          free_limit[r] = last_rfm[r] + rfm_cycles + tb_dram_pkg::RFM_EXEMPT;
+        end
+        in_refresh[r] = forced_ref[r] ||
+            (last_refab[r] >= 0 && last_refab[r] <= start + 2 &&
+             last_refab[r] + tb_dram_pkg::nck_cycles(int'(alert_timing.t_rfc1)) > start) ||
+            (last_refsb[r] >= 0 && last_refsb[r] <= start + 2 &&
+             last_refsb[r] + tb_dram_pkg::nck_cycles(int'(alert_timing.t_rfcsb)) > start);
+      end
+      return tb_dram_pkg::alert_subchannel_limit(alert_first, free_limit, in_refresh, in_rfm,
+                                                 checked);
     endfunction
 
     // Tally a maintenance command that follows an ACT, WR or RD to one of its
@@ -245,8 +306,13 @@ package tb_monitor_pkg;
 
     function void alert_sample(bit alert_n);
       if (!in_reset && alert_prev && !alert_n && !alert_wait) begin
-        alert_wait = 1;
-        alert_fall = now;
+        alert_wait    = 1;
+        alert_fall    = now;
+        alert_first   = now + tb_dram_pkg::alert_total(alert_timing, alert_stop_bound,
+                                                       alert_same_bank);
+        alert_bounded = tb_dram_pkg::alert_bound_holds(alert_timing);
+        if (!alert_bounded) alert_unbounded++;
+        for (int r = 0; r < NUM_RANKS; r++) forced_ref[r] = 0;
         episodes++;
       end
       alert_prev = alert_n;

@@ -36,6 +36,12 @@ logic [7:0] cfg_budget[NUM_DOMAINS];
 logic [15:0] cfg_starve[NUM_DOMAINS];
 timing_cfg_t cfg_timing;
 
+// The DRAM model and the monitor bound the first RFMab at the register values
+function automatic void alert_bound_setup();
+  u_dram.set_alert_bound(int'(cfg_abo[5:0]), cfg_same_bank);
+  mon.set_alert_bound(cfg_timing, int'(cfg_abo[5:0]), cfg_same_bank);
+endfunction
+
 function automatic void env_init();
   watchdog_limit = 400000;
   test_errors    = 0;
@@ -62,6 +68,7 @@ function automatic void env_init();
     cfg_budget[d]     = DOM_CFG_RESET.budget;
     cfg_starve[d]     = DOM_CFG_RESET.starve;
   end
+  alert_bound_setup();
 endfunction
 
 function automatic void test_error(string text);
@@ -87,6 +94,10 @@ function automatic void print_summary();
   $display(
       "summary: domain status held back %0d picks, %0d AR and %0d AW taken after their bit rose",
       fabric.full_holds, fabric.ar_window_takes, fabric.aw_window_takes);
+  if (mon.alert_unbounded != 0) begin
+    $display("summary: %0d ALERT falls unchecked, timing outside the range of the bound",
+             mon.alert_unbounded);
+  end
   u_dram.report();
 endfunction
 
@@ -274,6 +285,7 @@ task automatic dut_setup_body();
   model.rfm_cycles = (int'(cfg_timing.t_rfm) + 7) / 8;
   model.rfm_count = (cfg_abo[9:8] == 2'd0) ? 1 : (cfg_abo[9:8] == 2'd1) ? 2 : 4;
   u_dram.set_timing(cfg_timing);
+  alert_bound_setup();
   u_dram.set_refresh_check(cfg_refresh, cfg_ref_postpone, cfg_ref_pullin, cfg_same_bank);
   csr_write(REG_CTRL, {30'd0, cfg_refresh, 1'b1});
   enable_cycle = apb_access_cycle;

@@ -98,16 +98,6 @@ class limits_tests;
     alert_force_n = 1'b1;
   endtask
 
-  // The 63-cycle check of the monitor applies up to a stop bound of 34 only
-  task waive_alert_bound();
-    fork
-      forever begin
-        @(negedge clk);
-        if (mon.alert_wait) mon.alert_wait = 1'b0;
-      end
-    join_none
-  endtask
-
   task clear_status(logic [31:0] bits);
     csr_write(REG_STATUS, bits);
   endtask
@@ -551,7 +541,6 @@ class limits_tests;
     watchdog_limit = 200000;
     power_on();
     dut_setup();
-    waive_alert_bound();
     fabric.set_backpressure(5, 90);
     for (int d = 0; d < 4; d++) begin
       tb_traffic t;

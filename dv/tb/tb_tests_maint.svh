@@ -7,16 +7,33 @@
 // =============================================================================
 localparam int MAINT_ALERT_BOUND = 63;  // ALERT_n fall to first RFMab, cycles
 localparam int MAINT_DETECT = 3;  // synchronizer and detection register
-localparam int MAINT_DRAIN = 29;  // per-rank figure without the stop term
+localparam int MAINT_DRAIN = 29;  // per-rank figure without the stop term, default timing
 localparam int MAINT_DRAIN_MIN_B = 2;  // stop term below which the drain request comes at f + 4
 localparam int MAINT_LARGEST_B = 34;
 localparam int MAINT_QUIET = 256;  // post-reset quiet time
 localparam int MAINT_FOLLOW_SLACK = 12;  // episode end to follow-on RFM
 localparam int MAINT_ENABLE_OFFSET = 1;  // ENABLE access phase to the grid origin
 
-// Per-rank ALERT-to-RFM figure: 29 + max(B, 2)
+// Write drain CWL + 8 + tWR and tRP in cycles, each at least 4
+function automatic int maint_drain_cycles();
+  int drain;
+  drain = (int'(cfg_timing.t_cwl) + 8 + int'(cfg_timing.t_wr) + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE;
+  return (drain < 4) ? 4 : drain;
+endfunction
+
+function automatic int maint_rp_cycles();
+  int precharge;
+  precharge = (int'(cfg_timing.t_rp) + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE;
+  return (precharge < 4) ? 4 : precharge;
+endfunction
+
+// Per-rank ALERT-to-RFM figure at the live settings, 6 + S + D + R, with S
+// the stop term of the refresh mode. It is 29 + max(B, 2) at the default
+// timing set in all-bank mode.
 function automatic int maint_rank_bound(int b);
-  return MAINT_DRAIN + ((b < MAINT_DRAIN_MIN_B) ? MAINT_DRAIN_MIN_B : b);
+  int least;
+  least = cfg_same_bank ? 4 : MAINT_DRAIN_MIN_B;
+  return 6 + ((b < least) ? least : b) + maint_drain_cycles() + maint_rp_cycles();
 endfunction
 
 localparam logic [APB_ADDR_W-1:0] MAINT_CNT_EPISODE = REG_GCNT_BASE + 12'h010;
@@ -44,6 +61,7 @@ int maint_prd_quiet;
 int maint_prd_cap;
 int maint_prd_quota[NUM_DOMAINS];  // 0 parks the domain in phase 7
 bit maint_quota_set;
+int maint_alert_limit;  // per-rank bound of a new episode, cycles from the fall
 
 // =============================================================================
 // Bus and ALERT recorder
@@ -102,9 +120,9 @@ always @(posedge clk) begin
   end
 end
 
-// The DRAM model checks 63 cycles on every fall of ALERT_n. Falls that the
-// specification exempts (periodic mode, or raised by the test inside an
-// episode) are waived in the model and checked here instead.
+// The DRAM model bounds the first RFMab after every fall of ALERT_n. Falls
+// that the specification exempts (periodic mode, or raised by the test inside
+// an episode) are waived in the model and checked here instead.
 always @(negedge clk) begin
   if (maint_waive_all && u_dram.core != null && u_dram.core.prac.wire_low &&
       !u_dram.core.prac.waived) begin
@@ -146,6 +164,7 @@ class maint_tests;
     maint_prd_quiet  = 32;
     maint_prd_cap    = 5;
     maint_quota_set  = 0;
+    maint_alert_limit = MAINT_ALERT_BOUND;
     for (int d = 0; d < NUM_DOMAINS; d++) maint_prd_quota[d] = 0;
     if ($value$plusargs("MAINT_STOP_BOUND=%d", value)) maint_stop_bound = value;
     if ($value$plusargs("MAINT_RFMS=%d", value)) maint_rfms = value;
@@ -497,11 +516,13 @@ class maint_tests;
     int t_rfm;
     int t_rfc;
     int t_rfcsb;
+    int t_rp;
     int budget_b;
 
     t_rfm              = maint_t_rfm();
     t_rfc              = maint_t_rfc();
     t_rfcsb            = maint_t_rfcsb();
+    t_rp               = maint_rp_cycles();
     budget_b           = maint_stop_bound;
     maint_fresh        = 0;
     maint_follow       = 0;
@@ -555,7 +576,7 @@ class maint_tests;
 
         rfm   = maint_first(CMD_RFMAB, r, f);
         bound = chain_end + maint_settle + MAINT_FOLLOW_SLACK;
-        if (bound < f + MAINT_ALERT_BOUND) bound = f + MAINT_ALERT_BOUND;
+        if (bound < f + maint_alert_limit) bound = f + maint_alert_limit;
         // A forced REFab may start once the rank owes no RFM, so one still in
         // tRFC1 when the follow-on starts holds its RFM until E + 1 (section 3.2)
         if (!fresh && !maint_same_bank) begin
@@ -573,12 +594,33 @@ class maint_tests;
         maint_rank_checks++;
 
         if (fresh) begin
-          bound = f + MAINT_ALERT_BOUND;
-          rule  = "63-cycle bound per rank";
+          longint signed refsb;
+          longint signed forced;
+          longint signed forced_end;
+          bound = f + maint_alert_limit;
+          rule  = $sformatf("%0d-cycle bound per rank", maint_alert_limit);
           refab = maint_last(CMD_REFAB, r, f - t_rfc + 1, f + 5);
+          refsb = maint_last(CMD_REFSB, r, f - t_rfcsb + 1, f + 5);
+          // A refresh after a + 2 and before the RFM can only be the unit of a
+          // forced claim held at a (section 3.2)
+          forced = maint_last(maint_same_bank ? CMD_REFSB : CMD_REFAB, r, f + 6, rfm - 1);
+          if (forced >= 0 && !maint_may_be_forced(r, forced)) forced = -1;
           if (!maint_same_bank && refab >= 0 && refab + t_rfc + 1 > bound) begin
             bound = refab + t_rfc + 1;
             rule  = $sformatf("end of the REFab of cycle %0d plus one", refab);
+          end
+          if (maint_same_bank && refsb >= 0 && refsb + t_rfcsb + t_rp + 2 > bound) begin
+            bound = refsb + t_rfcsb + t_rp + 2;
+            rule  = $sformatf("end of the REFsb of cycle %0d, tRP and two", refsb);
+          end
+          if (forced >= 0) begin
+            forced_end = forced + (maint_same_bank ? t_rfcsb : t_rfc) + t_rp + 2;
+            if (forced_end > bound) begin
+              bound = forced_end;
+              rule  = $sformatf("end of the forced refresh of cycle %0d, tRP and two", forced);
+            end
+          end
+          if (bound > f + maint_alert_limit) begin
             if (int'(rfm - f) > maint_worst_exempt) maint_worst_exempt = int'(rfm - f);
           end else begin
             if (int'(rfm - f) > maint_worst_rank) maint_worst_rank = int'(rfm - f);
@@ -593,9 +635,9 @@ class maint_tests;
                 ));
 
           any_ref = maint_first_ref(r, f - t_rfc, f + 5);
-          if (any_ref < 0 && budget_b <= MAINT_LARGEST_B) begin
+          if (any_ref < 0 && forced < 0 && budget_b <= MAINT_LARGEST_B) begin
             check(rfm <= f + maint_rank_bound(budget_b), $sformatf(
-                  "ALERT_n fell in cycle %0d, no refresh on rank %0d: expected RFMab within 29 + max(B, 2) = %0d cycles, seen %0d",
+                  "ALERT_n fell in cycle %0d, no refresh on rank %0d: expected RFMab within the per-rank sum of %0d cycles, seen %0d",
                   f,
                   r,
                   maint_rank_bound(budget_b),
@@ -904,6 +946,140 @@ class maint_tests;
     end
     return checked;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Refresh on the periodic grid
+  // ---------------------------------------------------------------------------
+  // Least RFM period and tREFI of the periodic grid (section 6.1)
+  function int maint_least_period();
+    return maint_rfms * maint_t_rfm() + 2 * maint_t_rfc() + maint_prd_quiet;
+  endfunction
+
+  // Slot cycles of one rank on the REFab or RFMab grid of origin
+  function void maint_slots(bit is_ref, int rank, longint signed origin, longint signed last_cycle,
+                            output longint q[$]);
+    longint signed step;
+    longint signed slot;
+    step = is_ref ? longint'(cfg_timing.t_refi) : longint'(maint_prd_period);
+    if (is_ref) slot = origin + step / 8 + ((rank == 0) ? 0 : step / 2) + 4;
+    else slot = origin + ((rank == 0) ? step : step / 2) + 3;
+    q.delete();
+    while (slot <= last_cycle) begin
+      q.push_back(slot);
+      slot += step;
+    end
+  endfunction
+
+  // Every slot of the grid is served and no command comes before its slot. A
+  // slot within P + tREFI of last_cycle may still be owed.
+  function void maint_check_slots(longint signed origin, longint signed last_cycle, string what);
+    longint signed owed_from;
+    owed_from = last_cycle - longint'(maint_prd_period) - longint'(cfg_timing.t_refi);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        longint slots[$];
+        longint seen [$];
+        int     per_slot;
+        int     due;
+        string  name;
+        per_slot = (kind == 1) ? 1 : maint_rfms;
+        name     = (kind == 1) ? "REFab" : "RFMab";
+        maint_slots(kind == 1, r, origin, last_cycle, slots);
+        due = 0;
+        foreach (slots[i]) if (slots[i] <= owed_from) due++;
+        foreach (maint_cmds[i]) begin
+          maint_cmd_t c;
+          c = maint_cmds[i];
+          if (c.cycle < origin || c.cycle > last_cycle || c.rank != r) continue;
+          if ((kind == 1) ? maint_is_ref(c.cmd) : (c.cmd == CMD_RFMAB)) seen.push_back(c.cycle);
+        end
+        check(seen.size() >= due * per_slot && seen.size() <= slots.size() * per_slot, $sformatf(
+              "%s: rank %0d: expected %0d to %0d %s commands for %0d slots by cycle %0d, seen %0d",
+              what, r, due * per_slot, slots.size() * per_slot, name, slots.size(), last_cycle,
+              seen.size()));
+        foreach (seen[i]) begin
+          if (i / per_slot >= slots.size()) break;
+          if (seen[i] < slots[i/per_slot]) begin
+            test_error($sformatf(
+                       "%s: rank %0d %s %0d in cycle %0d (origin + %0d), before its slot origin + %0d",
+                       what, r, name, i, seen[i], seen[i] - origin, slots[i/per_slot] - origin));
+            break;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Closest pair of refreshes of different ranks, the later one first in
+  // its window
+  function void maint_closest_refs(longint signed from, longint signed last_cycle,
+                                   output longint signed earlier, output longint signed later);
+    longint signed previous[NUM_RANKS];
+    earlier = -1;
+    later   = -1;
+    for (int r = 0; r < NUM_RANKS; r++) previous[r] = -1;
+    foreach (maint_cmds[i]) begin
+      maint_cmd_t c;
+      c = maint_cmds[i];
+      if (c.cycle < from || c.cycle > last_cycle || !maint_is_ref(c.cmd)) continue;
+      if (previous[1-c.rank] >= 0 &&
+          (later < 0 || c.cycle - previous[1-c.rank] < later - earlier)) begin
+        earlier = previous[1-c.rank];
+        later   = c.cycle;
+      end
+      previous[c.rank] = c.cycle;
+    end
+  endfunction
+
+  // Refresh windows of the two ranks on the bus from cycle from, the slots of
+  // the grid of origin, and the closest pair of refreshes for the log
+  function void maint_prd_ref_checks(string name, longint signed origin, longint signed from,
+                                     longint signed last_cycle);
+    longint signed earlier;
+    longint signed later;
+    maint_check_refresh(from, last_cycle, 0);
+    maint_check_slots(origin, last_cycle, name);
+    maint_closest_refs(from, last_cycle, earlier, later);
+    $display(
+        "%s: P %0d, tREFI %0d, %0d RFMs, quiet %0d, least period %0d, REFab r0 %0d r1 %0d, RFMab r0 %0d r1 %0d to origin + %0d",
+        name, maint_prd_period, cfg_timing.t_refi, maint_rfms, maint_prd_quiet,
+        maint_least_period(), mon.ref_count[0], mon.ref_count[1], mon.rfm_count[0],
+        mon.rfm_count[1], last_cycle - origin);
+    if (later >= 0) begin
+      $display(
+          "%s: closest refreshes of the two ranks in cycles %0d and %0d (origin %0d), %0d cycles apart, tRFC1 window %0d cycles",
+          name, earlier, later, origin, later - earlier, maint_t_rfc());
+    end
+  endfunction
+
+  // Periodic grid of the knobs with every other register at reset but
+  // PRD_ROT 1. ENABLE follows the post-reset PREA of both ranks, so that no
+  // slot falls in the post-reset quiet time (section 5).
+  task maint_prd_ref_start(string name, output longint signed origin);
+    // The grids of the fixed cases may be shorter than the least period, which
+    // bounds the wait of every command but is not needed for exclusivity
+    if (maint_prd_period < maint_least_period() || int'(cfg_timing.t_refi) < maint_least_period())
+      $display("%s: P %0d and tREFI %0d, least period %0d", name, maint_prd_period,
+               cfg_timing.t_refi, maint_least_period());
+    power_on();
+    test_phase = "post-reset PREA";
+    while ((maint_first(CMD_PREA, 0, 0) < 0 || maint_first(CMD_PREA, 1, 0) < 0) &&
+           cycle < 2 * MAINT_QUIET)
+      @(posedge clk);
+    maint_write(REG_PRD_ROT, 32'd1);
+    maint_setup();
+    origin = maint_origin();
+  endtask
+
+  // The grid run with no traffic for length cycles from its origin
+  task maint_prd_ref_run(string name, longint signed length);
+    longint signed origin;
+    watchdog_limit = length + 20000;
+    maint_prd_ref_start(name, origin);
+    test_phase = "periodic grid";
+    maint_wait_until(origin + length);
+    maint_prd_ref_checks(name, origin, origin, origin + length);
+  endtask
 
   // ---------------------------------------------------------------------------
   // Traffic
@@ -1593,7 +1769,7 @@ class maint_tests;
 
     // Switch at the next boundary
     test_phase = "mode apply";
-    // Falls in periodic mode have no 63-cycle bound
+    // Falls in periodic mode have no ALERT-to-RFM bound
     maint_waive_all = 1'b1;
     fork
       forever begin
@@ -1885,6 +2061,199 @@ class maint_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // maint_prd_ref_window: a REFab pushed by its own RFMs into the other rank's
+  // tRFC1 window
+  // ---------------------------------------------------------------------------
+  // By default rank 1's REFab slot of origin + 7932 falls in its RFM slot of
+  // origin + 7869 and is owed until origin + 8361, inside the tRFC1 window of
+  // rank 0's REFab of origin + 8273.
+  function void maint_prd_ref_knobs();
+    int value;
+    maint_periodic    = 1;
+    maint_prd_cap     = 0;
+    maint_rfms        = 4;
+    maint_prd_period  = 828;
+    cfg_timing.t_refi = 16'd682;
+    if ($value$plusargs("MAINT_RFMS=%d", value)) maint_rfms = value;
+    if ($value$plusargs("MAINT_PRD_PERIOD=%d", value)) maint_prd_period = value;
+    if ($value$plusargs("T_REFI=%d", value)) cfg_timing.t_refi = 16'(value);
+    if ($value$plusargs("T_RFM_NCK=%d", value)) cfg_timing.t_rfm = TIM_W'(value);
+    if ($value$plusargs("T_RFC1_NCK=%d", value)) cfg_timing.t_rfc1 = TIM_W'(value);
+  endfunction
+
+  task t_maint_prd_ref_window();
+    longint signed length;
+    int            value;
+    maint_knobs();
+    maint_prd_ref_knobs();
+    length = 10000;
+    if ($value$plusargs("MAINT_RUN=%d", value)) length = value;
+    maint_prd_ref_run("maint_prd_ref_window", length);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // maint_prd_ref_random: random periodic settings of the default timing set
+  // ---------------------------------------------------------------------------
+  task t_maint_prd_ref_random();
+    tb_rng rng;
+    int    counts[3] = '{1, 2, 4};
+    int    least;
+    rng = new(seed + 1101);
+    maint_knobs();
+    maint_periodic    = 1;
+    maint_prd_cap     = 0;
+    maint_rfms        = counts[rng.range(0, 2)];
+    maint_prd_quiet   = rng.range(31, 64);
+    least             = maint_least_period();
+    cfg_timing.t_refi = 16'(rng.range((least > 682) ? least : 682, 1365));
+    maint_prd_period  = rng.range(maint_least_period(), 2 * 1365);
+    check(maint_prd_period >= maint_least_period() &&
+          int'(cfg_timing.t_refi) >= maint_least_period(), $sformatf(
+          "maint_prd_ref_random: P %0d and tREFI %0d must be at least the least period %0d",
+          maint_prd_period, cfg_timing.t_refi, maint_least_period()));
+    maint_prd_ref_run("maint_prd_ref_random", 15000);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // maint_prd_ref_reenable: a REFab owed from the grid before ENABLE was
+  // cleared against the first REFab of the new grid
+  // ---------------------------------------------------------------------------
+  // On the grid of maint_prd_ref_window rank 1's first REFab slot, origin +
+  // 430, falls in its RFM slot of origin + 417 and is owed until origin + 909.
+  // ENABLE is cleared after the slot and set again when that REFab is on the
+  // bus, so that rank 0's first REFab slot of the new grid, floor(tREFI / 8) +
+  // 4 cycles after the new origin, falls inside its tRFC1 window.
+  task t_maint_prd_ref_reenable();
+    longint        ref_slots[$];
+    longint        rfm_slots[$];
+    longint signed origin;
+    longint signed restart;
+    longint signed slot;
+    longint signed owed;
+    bit            found;
+    int            rank;
+
+    maint_knobs();
+    maint_prd_ref_knobs();
+    watchdog_limit = 30000;
+    maint_prd_ref_start("maint_prd_ref_reenable", origin);
+
+    // First REFab slot of rank 1 inside its own RFM slot
+    maint_slots(1, 1, origin, origin + 20000, ref_slots);
+    maint_slots(0, 1, origin, origin + 20000, rfm_slots);
+    slot = -1;
+    foreach (ref_slots[i]) begin
+      foreach (rfm_slots[j]) begin
+        if (slot < 0 && ref_slots[i] >= rfm_slots[j] &&
+            ref_slots[i] < rfm_slots[j] + maint_rfms * maint_t_rfm())
+          slot = ref_slots[i];
+      end
+    end
+    check(slot > 0, "no REFab slot of rank 1 inside its RFM slot in 20000 cycles");
+    if (slot < 0) return;
+
+    test_phase = "ENABLE clear";
+    maint_wait_until(slot + 8);
+    maint_write(REG_CTRL, 32'h2);
+    maint_wait_bus(CMD_REFAB, 1, -1, maint_rfms * maint_t_rfm() + 200, found, rank);
+    check(found, $sformatf(
+          "rank 1 REFab of slot %0d (origin + %0d) not on the bus after ENABLE was cleared", slot,
+          slot - origin));
+    maint_write(REG_CTRL, 32'h3);
+    enable_cycle = apb_access_cycle;
+    model.start_grid(enable_cycle + GRID_OFFSET, cfg_timing.t_refi);
+    restart = maint_origin();
+    owed = maint_last(CMD_REFAB, 1, slot, restart);
+    $display(
+        "maint_prd_ref_reenable: rank 1 REFab of slot origin + %0d on the bus in origin + %0d, new origin %0d cycles later, rank 0 slot at new origin + %0d",
+        slot - origin, owed - origin, restart - owed, cfg_timing.t_refi / 8 + 4);
+
+    test_phase = "new grid";
+    maint_wait_until(restart + 4 * int'(cfg_timing.t_refi));
+    maint_prd_ref_checks("maint_prd_ref_reenable", restart, origin, cycle);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // maint_alert_timing: ALERT bound per rank at a longer tRP
+  // ---------------------------------------------------------------------------
+  // tRP of 92 nCK (12 cycles) and a stop bound of 31 give a total of 66 cycles
+  // in section 3.2, which bounds each rank and the first RFMab on the
+  // subchannel.
+  task t_maint_alert_timing();
+    tb_rng rng;
+    int    episodes;
+    int    value;
+    int    first_worst;
+
+    watchdog_limit = 400000;
+    maint_knobs();
+    episodes = 60;
+    if ($value$plusargs("MAINT_EPISODES=%d", value)) episodes = value;
+    maint_stop_bound       = 31;
+    maint_rfms             = 4;
+    maint_settle           = 25;
+    maint_pullin           = 7;
+    cfg_sched              = 32'h0002_030A;
+    cfg_timing.t_rp        = 11'd92;
+    cfg_timing.t_wr        = 11'd78;
+    cfg_timing.t_ras       = 11'd113;
+    cfg_timing.t_rrd_s     = 11'd6;
+    cfg_timing.t_ccd_l_wr  = 11'd69;
+    cfg_timing.t_wtr_l     = 11'd24;
+    cfg_timing.t_rtrs      = 11'd3;
+    cfg_timing.t_wrwr_dr   = 11'd16;
+    cfg_timing.t_rfm       = 11'd560;
+    cfg_timing.t_refi      = 16'd1263;
+    cfg_timing.t_wrdata    = 4'd7;
+    cfg_timing.t_rddata_en = 4'd12;
+    maint_alert_limit      = maint_rank_bound(maint_stop_bound);
+    rng = new(seed + 1201);
+    power_on();
+    maint_setup();
+    fabric.set_backpressure(0, 100);
+    maint_traffic(0, 6, 200, 60, 1);
+
+    for (int i = 0; i < episodes; i++) begin
+      test_phase = $sformatf("ALERT %0d", i);
+      repeat (rng.range(20, 300)) @(negedge clk);
+      if (!maint_both_queued(0, 6)) maint_traffic(0, 6, 60, 60, 1);
+      maint_raise_at_negedge(rng.range(0, 1), 0);
+      maint_wait_calm(maint_t_rfm() * maint_rfms + 150);
+    end
+    for (int d = 0; d < 6; d++) fabric.master[d].flush();
+    maint_quiet();
+    maint_clocks(200);
+
+    maint_check_alerts(0, cycle);
+    maint_check_refresh(0, cycle, 0);
+    first_worst = -1;
+    foreach (maint_falls[i]) begin
+      longint signed f;
+      longint signed first;
+      f = maint_falls[i];
+      if (f < 2 || maint_near_reset(f)) continue;
+      first = maint_first(CMD_RFMAB, -1, f);
+      if (first >= 0 && int'(first - f) > first_worst) first_worst = int'(first - f);
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        longint signed rfm;
+        rfm = maint_first(CMD_RFMAB, r, f);
+        if (rfm > f + MAINT_ALERT_BOUND) begin
+          $display("maint_alert_timing: ALERT_n fell in cycle %0d, rank %0d RFMab in f + %0d",
+                   f, r, rfm - f);
+        end
+      end
+      check(first >= 0 && first <= f + maint_alert_limit, $sformatf(
+            "ALERT_n fell in cycle %0d: expected the first RFMab on the subchannel by cycle %0d, seen %0d",
+            f, f + maint_alert_limit, first));
+    end
+    maint_alert_summary("maint_alert_timing");
+    $display("maint_alert_timing: per-rank bound %0d cycles, worst first RFMab on the subchannel %0d",
+             maint_alert_limit, first_worst);
+    check(maint_fresh >= episodes, $sformatf("expected %0d episodes, seen %0d", episodes,
+                                             maint_fresh));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   task run(string name, output bit handled);
@@ -1903,6 +2272,10 @@ class maint_tests;
       "maint_attr_warmup":      t_maint_attr_warmup();
       "maint_attr_budget":      t_maint_attr_budget();
       "maint_sb_rfm4":          t_maint_sb_rfm4();
+      "maint_prd_ref_window":   t_maint_prd_ref_window();
+      "maint_prd_ref_random":   t_maint_prd_ref_random();
+      "maint_prd_ref_reenable": t_maint_prd_ref_reenable();
+      "maint_alert_timing":     t_maint_alert_timing();
       default:                  handled = 1'b0;
     endcase
   endtask

@@ -7,7 +7,8 @@
 // =============================================================================
 // The live mode changes in cycle x = b + 1 of the boundary b of its apply.
 // Falls of ALERT_n whose episode starts in periodic mode are exempt from the
-// 63-cycle rule (a periodic hold), so the DRAM model and the monitor are told.
+// ALERT-to-RFM bound (a periodic hold), so the DRAM model and the monitor are
+// told.
 bit            mix_waive_on = 1'b0;
 bit            mix_live_periodic = 1'b0;
 longint signed mix_switch_at = -1;

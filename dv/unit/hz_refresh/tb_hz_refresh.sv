@@ -13,7 +13,6 @@ module tb_hz_refresh;
   // ===========================================================================
   localparam time CLK_PERIOD = 2857ps;
   localparam int QUIET = 256;  // largest tRFC1 or tRFM, in cycles
-  localparam int BOUND = 63;  // ALERT_n fall to first RFMab
   localparam int HOLD_FROM = 6;  // no new refresh on the bus from fall + 6
   localparam int SB_BANKS = NUM_BG;
   localparam int TRIES = 6;
@@ -154,6 +153,12 @@ module tb_hz_refresh;
   int switch_lead;  // ALERT_n falls this many cycles before the switch boundary
   int alert_low;  // cycles ALERT_n stays low, or 0 for release by the source rank's RFMs
   bit order_check;  // no traffic: refresh starts follow forced, urgent, then alternating
+  int enable_at;  // cycle in which ENABLE is set
+  int disable_at;  // ENABLE cleared in this cycle and set again in reenable_at, or -1
+  int reenable_at;
+  int expect_rank;  // rank whose REFab must be on the bus at the first enable + expect_at
+  int expect_at;
+  bit bound_hold;  // first RFMab of rank 0 held to the ALERT bound, rank 1's to one cycle before
 
   // ===========================================================================
   // Bank model at nCK precision
@@ -319,6 +324,23 @@ module tb_hz_refresh;
     return (nck + 7) / 8;
   endfunction
 
+  // The drain and tRP steps of the ALERT bound last at least four cycles
+  function automatic int step_cycles(int nck);
+    return (cyc_of(nck) < 4) ? 4 : cyc_of(nck);
+  endfunction
+
+  // First rule of the ALERT-to-RFM bound, counted from the fall of ALERT_n
+  function automatic int alert_bound();
+    int stop;
+    stop = int'(max2(longint'(ctrl.stop_bound), ctrl.ref_same_bank ? 4 : 2));
+    return 3 + stop + 2 + step_cycles(int'(timing.t_cwl) + 8 + int'(timing.t_wr)) +
+        step_cycles(int'(timing.t_rp)) + 1;
+  endfunction
+
+  function automatic longint held_until(int r);
+    return fall_cycle + alert_bound() - ((r == 0) ? 0 : 1);
+  endfunction
+
   // Readiness for the bus of cycle t + 3, from the bus up to t - 1
   function automatic void compute_ready(longint t);
     longint target;
@@ -339,6 +361,12 @@ module tb_hz_refresh;
         end
       end
     end
+    // First RFMabs held to the bound
+    if (bound_hold && fresh && fall_cycle >= 0) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (first_rfm[r] < 0 && t + 3 < held_until(r)) rank_ready.rfmab[r] = 1'b0;
+      end
+    end
     for (int b = 0; b < NUM_BANKS; b++) bank_open[b] = bus_model.open_b[b];
   endfunction
 
@@ -346,6 +374,8 @@ module tb_hz_refresh;
   // Scoreboard state
   // ===========================================================================
   longint                 enable_cycle;
+  longint                 first_enable;
+  int                     expect_seen;
   longint                 next_tick;
   int                     ticks;
   int                     debt             [NUM_RANKS];
@@ -672,7 +702,17 @@ module tb_hz_refresh;
         end
         ref_end_nck[r] = n + ((s.cmd == CMD_REFAB) ? timing.t_rfc1 : timing.t_rfcsb);
         if (fall_cycle >= 0 && first_rfm[r] < 0 && forced_ok(r)) begin
-          forced_end[r] = cyc_of(int'(ref_end_nck[r] - ROW_PHASE)) + cyc_of(int'(timing.t_rp)) + 2;
+          forced_end[r] = cyc_of(int'(ref_end_nck[r] - ROW_PHASE)) + step_cycles(int'(timing.t_rp)) + 2;
+        end
+        // No REF inside the other rank's window, counted from its REF decision
+        if (cycle < ref_bus[1-r] + cyc_of(
+                int'(ref_was_ab[1-r] ? timing.t_rfc1 : timing.t_rfcsb)
+            )) begin
+          fail($sformatf("REF on rank %0d %0d cycles after the REF of rank %0d", r,
+                         cycle - ref_bus[1-r], 1 - r));
+        end
+        if (r == expect_rank && s.cmd == CMD_REFAB && cycle == first_enable + expect_at) begin
+          expect_seen++;
         end
         ref_bus[r]    = cycle;
         ref_was_ab[r] = (s.cmd == CMD_REFAB);
@@ -712,12 +752,18 @@ module tb_hz_refresh;
           first_rfm[r]   = cycle;
           first_delay[r] = int'(cycle - fall_cycle);
           if (fresh) begin
-            limit = fall_cycle + BOUND;
+            limit = fall_cycle + alert_bound();
             // A rank inside tRFC1 at detection is served when it ends
             if (ref_was_ab[r] && ref_bus[r] <= fall_cycle + HOLD_FROM - 1 && cyc_of(
                     int'(ref_end_nck[r] - ROW_PHASE)
                 ) + 1 > limit) begin
               limit = cyc_of(int'(ref_end_nck[r] - ROW_PHASE)) + 1;
+            end
+            // A REFsb adds a PREA and tRP after its tRFCsb
+            if (!ref_was_ab[r] && ref_bus[r] <= fall_cycle + HOLD_FROM - 1 && cyc_of(
+                    int'(ref_end_nck[r] - ROW_PHASE)
+                ) + step_cycles(int'(timing.t_rp)) + 2 > limit) begin
+              limit = cyc_of(int'(ref_end_nck[r] - ROW_PHASE)) + step_cycles(int'(timing.t_rp)) + 2;
             end
             // A refresh past the postponement limit goes first
             if (forced_end[r] > limit) limit = forced_end[r];
@@ -728,6 +774,10 @@ module tb_hz_refresh;
                    cycle - fall_cycle,
                    limit - fall_cycle
                    ));
+            end
+            if (bound_hold && cycle != held_until(r)) begin
+              fail($sformatf("rank %0d first RFM %0d cycles after ALERT, held to %0d", r,
+                             cycle - fall_cycle, held_until(r) - fall_cycle));
             end
           end
         end
@@ -767,6 +817,12 @@ module tb_hz_refresh;
     if (sched_is_ref[r][0] != is_ref)
       fail($sformatf("rank %0d scheduled commands out of order", r));
     due = max2(sched_grid[r][0], sched_busy[r]);
+    // A REFab also waits for the window of the other rank's REF
+    if (is_ref) begin
+      due = max2(due, ref_bus[1-r] + cyc_of(
+                 int'(ref_was_ab[1-r] ? timing.t_rfc1 : timing.t_rfcsb)
+             ));
+    end
     void'(sched_grid[r].pop_front());
     void'(sched_is_ref[r].pop_front());
     if (cycle != due && !(cycle == due + 1 && sched_last[1-r] == due) && late_used < late_allowed &&
@@ -1008,9 +1064,14 @@ module tb_hz_refresh;
       act_stop_prev   = act_stop;
 
       // Interval grid and refresh debt
+      if (!ctrl.enable && enable_cycle >= 0) begin
+        enable_cycle = -1;
+        next_tick    = -1;
+      end
       if (ctrl.enable && enable_cycle < 0) begin
         enable_cycle = cycle;
         next_tick    = cycle + timing.t_refi;
+        if (first_enable < 0) first_enable = cycle;
       end
       if (interval_start != (enable_cycle >= 0 && cycle == next_tick)) begin
         fail($sformatf("interval_start %0b, expected tick at %0d", interval_start, next_tick));
@@ -1065,7 +1126,7 @@ module tb_hz_refresh;
         ep_live    = 1'b0;
         fall_cycle = -1;
       end
-      if (fresh && fall_cycle >= 0 && cycle == fall_cycle + BOUND + 1 &&
+      if (fresh && fall_cycle >= 0 && cycle == fall_cycle + alert_bound() + 1 &&
           first_rfm[0] < 0 && first_rfm[1] < 0) begin
         fail("no RFM on the subchannel within the bound");
       end
@@ -1242,6 +1303,12 @@ module tb_hz_refresh;
     switch_lead        = 20;
     alert_low          = 0;
     order_check        = 1'b0;
+    enable_at          = 40;
+    disable_at         = -1;
+    reenable_at        = -1;
+    expect_rank        = -1;
+    expect_at          = 0;
+    bound_hold         = 1'b0;
 
     case (test_name)
       "t_reset_quiet": begin
@@ -1392,6 +1459,27 @@ module tb_hz_refresh;
         release_at_end  = 1'b1;
         run_cycles      = 60000;
       end
+      "t_alert_bound_timing": begin
+        alert_mode         = 1;
+        bound_hold         = 1'b1;
+        wr_percent         = 80;
+        ref_enable_at      = 1 << 30;
+        ctrl.stop_bound    = 6'd31;
+        ctrl.rfm_count     = RFM_CNT_4;
+        ctrl.abo_settle    = 8'd25;
+        timing.t_rp        = 11'd92;
+        timing.t_wr        = 11'd78;
+        timing.t_ras       = 11'd113;
+        timing.t_rrd_s     = 11'd6;
+        timing.t_ccd_l_wr  = 11'd69;
+        timing.t_wtr_l     = 11'd24;
+        timing.t_rtrs      = 11'd3;
+        timing.t_wrwr_dr   = 11'd16;
+        timing.t_rfm       = 11'd560;
+        timing.t_refi      = 16'd1263;
+        timing.t_wrdata    = 4'd7;
+        timing.t_rddata_en = 4'd12;
+      end
       "t_alert_bound_sb": begin
         alert_mode         = 1;
         wr_percent         = 100;
@@ -1520,6 +1608,41 @@ module tb_hz_refresh;
         timing.t_rfcsb     = 11'd0;
         timing.t_refi      = (seed % 2) ? 16'd1000 : 16'd700;
       end
+      "t_ref_wait", "t_ref_wait_reverse", "t_ref_wait_rfm2", "t_ref_wait_enable": begin
+        ctrl.periodic    = 1'b1;
+        ctrl.rfm_count   = RFM_CNT_4;
+        ctrl.prd_period  = 16'd828;
+        ctrl.prd_act_cap = 8'd0;
+        ctrl.prd_rot_len = PRD_ROT_W'(1);
+        timing.t_refi    = 16'd682;
+        traffic_on[0]    = 1'b0;
+        traffic_on[1]    = 1'b0;
+        prd_check        = 1'b1;
+        enable_at        = 300;
+        ref_enable_at    = 300;
+        expect_rank      = 1;
+        expect_at        = 8378;
+        run_cycles       = 20600;
+        if (test_name == "t_ref_wait_reverse") begin
+          ctrl.prd_period = 16'd1927;
+          timing.t_refi   = 16'd1746;
+          timing.t_rfm    = 11'd1696;
+          timing.t_rfc1   = 11'd669;
+          expect_at       = 2862;
+        end else if (test_name == "t_ref_wait_rfm2") begin
+          ctrl.rfm_count  = RFM_CNT_2;
+          ctrl.prd_period = 16'd1239;
+          expect_rank     = 0;
+          expect_at       = 9645;
+        end else if (test_name == "t_ref_wait_enable") begin
+          // ENABLE cleared while rank 1 owes two RFMs and a REFab, and set again
+          // so that the new grid's first REFab of rank 0 meets the owed one
+          disable_at  = enable_at + 8000;
+          reenable_at = enable_at + ((seed % 2) ? 8300 : 8200);
+          expect_rank = (seed % 2) ? 0 : 1;
+          expect_at   = (seed % 2) ? 8465 : 8393;
+        end
+      end
       "t_switch_demand": begin
         ctrl.periodic    = 1'b1;
         periodic_at_tick = 4;
@@ -1546,6 +1669,8 @@ module tb_hz_refresh;
     proj_model       = new(timing);
     errors           = 0;
     enable_cycle     = -1;
+    first_enable     = -1;
+    expect_seen      = 0;
     next_tick        = -1;
     ticks            = 0;
     debt_live        = 1'b0;
@@ -1648,13 +1773,22 @@ module tb_hz_refresh;
     @(posedge clk);
     if (!(&act_block) || !(&col_block)) fail("blocks not held after reset");
 
-    wait (cycle == 40);
+    wait (cycle == enable_at);
     @(negedge clk);
     ctrl.enable = 1'b1;
     for (int r = 0; r < NUM_RANKS; r++) rank_pending[r] = traffic_on[r];
 
-    // Mode changes at boundaries, with the cap count carried across them
+    // ENABLE cleared and set again, and mode changes at boundaries with the
+    // cap count carried across them
     fork
+      if (disable_at >= 0) begin
+        wait (cycle == disable_at);
+        @(negedge clk);
+        ctrl.enable = 1'b0;
+        wait (cycle == reenable_at);
+        @(negedge clk);
+        ctrl.enable = 1'b1;
+      end
       for (int i = 0; i < cap_flips; i++) begin
         wait (switch_req || cycle >= run_cycles);
         if (cycle >= run_cycles) break;
@@ -1714,6 +1848,9 @@ module tb_hz_refresh;
         fail("unexpected maintenance commands before refresh was enabled");
       end
       if (act_block != 0 || col_block != 0) fail("blocks still held after the post-reset PREA");
+    end
+    if (expect_rank >= 0 && expect_seen != 1) begin
+      fail($sformatf("no REFab of rank %0d at enable + %0d", expect_rank, expect_at));
     end
     // The idle rank is pulled in when demand mode takes effect again
     if (test_name == "t_ref_switch" && (debt_low[1] > 0 || flips_done != cap_flips)) begin
