@@ -47,25 +47,27 @@ check and not sign-off.
 2 Full-size synthesis
 =====================
 
-``make synth`` of revision 4e4651a, the final RTL, gave 760,631 cells, of which 50,155 are
+``make synth`` of revision eb2b72f, the final RTL, gave 761,741 cells, of which 51,269 are
 flip-flops and 23 are register-file macros, and every unit meets the clock at the slow corner
-before placement. Synthesis took 57 minutes beside three layout runs. The worst path of the whole
-design, ports included, has +454.4 ps of slack and ends at ``o_wr_domain_full`` of
-``hz_axi_front``. The following table gives the registers and the worst register slack of each
-unit, beside the figures of revision 0358537, which lacks the activation lag (Scheduler, section
-3.1). Only ``hz_prac``, ``hz_sched`` and the top's wiring between them differ in RTL between the
-two, and the other units differ only by the run of the synthesis tool. The 65 new registers of ``hz_prac`` hold the lag.
+before placement. Synthesis took 52 minutes on two threads beside two layout runs. The worst path
+of the whole design, ports included, has +414.5 ps of slack and runs from ``i_axi_awlen`` to the
+``o_wr_domain_full`` register of ``hz_axi_front``. The following table gives the registers and
+the worst register slack of each unit, beside the figures of revision 4e4651a. Between the two,
+the data buffers of ``hz_axi_front`` gained 1,114 falling-edge flip-flops on their inputs and its
+AW decision was restructured (section 4.2), and ``hz_refresh`` holds a scheduled REF while the
+other rank is in a refresh (Refresh, RFM and ALERT Back-Off, section 6.1). The other units differ
+only by the run of the synthesis tool.
 
 ==================  =========  ==========  ==========
-Unit                Registers  4e4651a     0358537
+Unit                Registers  eb2b72f     4e4651a
 ==================  =========  ==========  ==========
-``hz_axi_front``    9,821      +454.4      +454.4
-``hz_req_queue``    12,343     +512.1      +512.1
-``hz_bank_timing``  5,237      +1,168.5    +1,210.7
+``hz_axi_front``    10,935     +414.5      +454.4
+``hz_req_queue``    12,343     +512.5      +512.1
+``hz_bank_timing``  5,237      +1,169.2    +1,168.5
 ``hz_sched``        4,572      +529.6      +529.6
 ``hz_dfi_if``       1,173      +1,874.3    +1,874.3
-``hz_refresh``      1,063      +973.9      +973.9
-``hz_prac``         8,310      +1,557.5    +1,472.3
+``hz_refresh``      1,063      +1,088.4    +973.9
+``hz_prac``         8,310      +1,490.3    +1,557.5
 ``hz_csr``          7,659      +1,257.0    +1,257.0
 ==================  =========  ==========  ==========
 
@@ -129,8 +131,9 @@ hold 16 and 8 entries, the saturated caps and watermarks act as their register v
 the write-cap trigger of the scheduler are set. The unit runs ``hz_axi_front_small`` and
 ``hz_csr_small`` of ``make test`` check the front end and the register file on the small build.
 
-The small build of revision 4e4651a, synthesized by the first step of ``make pnr``, has 160,501
-cells, of which 17,250 are flip-flops and 29 are register-file macros. Its timing is that of the
+The small build of revision eb2b72f, synthesized by the first step of ``make pnr``, has 162,156
+cells, of which 17,250 are flip-flops on the rising edge, 1,106 are the falling-edge flip-flops of
+the data buffer inputs (section 4.2) and 29 are register-file macros. Its timing is that of the
 placed whole build in section 4.3, which includes the paths between units.
 
 The small build is still more than three times the 40,000 cells that one layout run can take
@@ -144,8 +147,12 @@ without routing it.
 
 ``make pnr`` runs ``syn/run_pnr.sh``, which uses the stock OpenROAD flow with ``syn/config.mk``
 and ``syn/constraint.sdc`` for every run. ``HZ_REDUCED=1`` selects the small build,
-``HZ_UNIT`` names the top module of the run, ``PNR_UNITS`` selects the units and ``NUM_CORES``
-the threads. The script does the following:
+``HZ_UNIT`` names the top module of the run, ``PNR_UNITS`` selects the units, ``PNR_JOBS`` the
+number of flows that run at once (one by default) and ``NUM_CORES`` the threads of each flow
+(every core divided by ``PNR_JOBS`` by default). One flow at a time is the default because the
+detailed routing of ``hz_axi_front`` took 15.2 GB on three threads and that of
+``hz_req_queue`` about 10 GB, and two such flows do not fit in 24 GB. The script does the
+following:
 
 #. It synthesizes the whole small build and simulates the netlist (``syn/gate_sim.sh``).
    Icarus runs ``dv/gate/tb_gate_reset.sv`` with the PDK's own cell models, so every flip-flop
@@ -153,59 +160,55 @@ the threads. The script does the following:
    domain-full outputs, and RLAST under RVALID) is unknown in the 64 cycles after reset.
    Verilator then runs the top-level test ``single_rw`` on the same netlist. Verilator cannot run
    the UDP tables of the cell library, so the flip-flops come from the PDK's ``dff.v`` and from
-   ``dv/gate/asap7_dff.v``.
+   ``dv/gate/asap7_dff.v``, which also models the falling-edge flip-flops of section 4.2.
 #. It places the whole small build, builds its clock tree, and times the result at both corners
    with placement parasitics (``syn/place_timing.tcl``). ``scripts/check_pnr.py --placed``
    fails on negative setup or hold slack. This run gives the clock of paths that cross unit
    boundaries, such as the read allocation path from the free count of ``hz_req_queue``
    through the split pick of ``hz_axi_front`` back into the read entries, and hold between
    units on one clock tree. ``PNR_WHOLE=0`` skips the first two steps and this one.
-#. It runs the flow to the final layout for each unit, writes ``signoff.rpt`` with
-   ``syn/signoff.tcl`` and checks it with ``scripts/check_pnr.py``. Each unit takes every port
-   at 600 ps of input and output delay, which does not add up on a path through several units,
-   so the unit layouts show routing, router DRC and the timing inside each unit, and the clock of
-   the whole build is the result of the placement step.
+#. It runs the flow to the final layout for each of the eight units, writes ``signoff.rpt``
+   with ``syn/signoff.tcl`` and checks it with ``scripts/check_pnr.py``. Each unit takes every
+   port at 600 ps of input and output delay, which does not add up on a path through several
+   units, so the unit layouts show routing, router DRC and the timing inside each unit, and the
+   clock of the whole build is the result of the placement step.
 
-The check fails when a report or one of its sections is missing, and unless every signal net with
-two or more pins carries a wire, the last iteration of the detailed router ends with no DRC
-violation, and the setup and hold slack at 350 MHz are non-negative at the slow (``WC``) and fast
-(``BC``) corners, with the extracted parasitics of ``6_final.spef``.
+Each flow prints its checks when it ends, and ``make pnr`` fails if any flow stopped or any check
+failed. A check fails when a report or one of its sections is missing, and unless every signal
+net with two or more pins carries a wire, the last iteration of the detailed router ends with no
+DRC violation, and the setup and hold slack at 350 MHz are non-negative at the slow (``WC``) and
+fast (``BC``) corners, with the extracted parasitics of ``6_final.spef``.
 
 Hold is repaired with 5 ps to spare (``HOLD_SLACK_MARGIN``), because repair to zero once left the
 fast corner a fraction of a picosecond short. ``hz_prac`` repairs with 15 ps to spare, because with
 5 ps its routed layout ended 3.6 ps short at ``BC`` on the write address and data pins of the
 count RAM macros, which need the macros' 50 ps of hold. ``hz_sched`` uses larger clock sink
-clusters, which shorten its tree. ``hz_dfi_if`` has 3,651 pins, which do not fit the perimeter of the die that the
-default utilization of 40 percent gives (1,708 pin positions), so it is laid out at 8 percent
-with the clock sink clusters of ``hz_sched``. ``hz_axi_front`` may use the platform's hold buffer
-``HB4xp67``, keeps its port buffers at ``BUFx2`` and leaves the overflows of global routing to the
-detailed router (section 4.2).
+clusters, which shorten its tree. ``hz_dfi_if`` has 3,651 pins, which do not fit the perimeter of
+the die that the default utilization of 40 percent gives (1,708 pin positions), so it is laid out
+at 8 percent with the clock sink clusters of ``hz_sched``. ``hz_axi_front`` places its macros with
+a 5 um halo at the sides, may use the platform's hold buffer ``HB4xp67`` and keeps its port
+buffers at ``BUFx2`` (section 4.2).
 
 4.1 Clock insertion delay
 -------------------------
 
 The following table gives the clock latency of the flip-flops after clock tree synthesis, read
 with ``report_clock_latency`` from the placed database with estimated parasitics. It is the source
-of the figures in section 1. The range of ``hz_axi_front`` includes its macro clock pins
-(section 4.2).
+of the figures in section 1. The range of ``hz_axi_front`` includes its macro clock pins, which
+are at both ends of it, and only its ``WC`` range was read.
 
 ==================  ========  ==========  ==============  ==============
 Unit                Revision  Tree depth  WC (ps)         BC (ps)
 ==================  ========  ==========  ==============  ==============
 ``hz_refresh``      35e51b5   3 buffers   144.1 to 165.5  77.3 to 92.4
 ``hz_bank_timing``  586b792   4 buffers   182.2 to 220.4  113.5 to 144.9
-``hz_axi_front``    87e1c12   5 buffers   319.8 to 600.5  229.7 to 463.0
-``hz_axi_front``    12128a1   4 to 6      371.6 to 435.0  249.0 to 305.9
+``hz_axi_front``    2e90fb2   not read    248.7 to 476.4  not read
 ==================  ========  ==========  ==============  ==============
-
-The row of revision 12128a1 was read from the clock arrival at every flip-flop and macro clock pin
-of the database after clock tree synthesis, with estimated parasitics. Its macro clock pins are four
-buffers deep, a delay buffer of the tool included, and its flip-flops five or six.
 
 Revision 35e51b5 counted the minimum input delay of 50 ps from the ideal edge, and revision
 586b792 added a fixed 70 ps of launch insertion delay, below the least latency at ``BC`` above.
 Neither was enough. The following table gives the hold repair of clock tree synthesis with those
-constraints and with the reference pin of revisions 87e1c12 and f345e27 and of the final RTL.
+constraints and with the reference pin of revision 87e1c12 and later.
 
 ==================  ========  =========  ===========  ==============  ============  ==============
 Unit                Revision  Endpoints  Worst (ps)   Buffers         Final (ps)    Result
@@ -213,203 +216,142 @@ Unit                Revision  Endpoints  Worst (ps)   Buffers         Final (ps)
 ``hz_refresh``      35e51b5   354        -137.2       696             +5.2          repaired
 ``hz_bank_timing``  586b792   291        -119.6       1,079           +5.0          repaired
 ``hz_dfi_if``       586b792   771        -123.2       1,790           -63.8         buffer limit
-``hz_axi_front``    f2a2e19   6,705      -384.0       5,073           -266.0        stopped
 ``hz_dfi_if``       87e1c12   710        -26.4        813             +5.0          repaired
-``hz_axi_front``    87e1c12   5,284      -249.9       8,965           -170.3        buffer limit
 ``hz_refresh``      f345e27   38         -4.7         38              +5.0          repaired
-``hz_axi_front``    5f3e8dc   5,123      -74.2        8,637           -31.9         buffer limit
-``hz_axi_front``    12128a1   5,169      -91.1        6,302           +5.0          repaired
+``hz_axi_front``    2e90fb2   3,946      -19.3        4,130           +5.0          repaired
 ==================  ========  =========  ===========  ==============  ============  ==============
 
-The last run of ``hz_axi_front`` repaired hold with the platform's hold buffer ``HB4xp67`` and the
-one before it with ``BUFx2`` (section 4.2).
+Almost every failing endpoint of the fixed-delay runs was a flip-flop fed straight from an input
+port. The placed database of ``hz_bank_timing`` was timed again with the reference pin, which gave
+input hold slack of +129.9 ps at ``WC`` and +59.0 ps at ``BC`` after the repair above, so most of
+its 1,079 hold buffers only made up for the fixed delay.
 
-Almost every failing endpoint of the fixed-delay runs was a flip-flop or macro pin fed straight
-from an input port. In ``hz_axi_front`` the worst of them were the write data registers of both
-data buffers (``beat_data_r`` and ``ram_wr_data_r``) and the read address pins of the write data
-buffer macros. A register slack of about -305 ps against a 120 ps input delay puts that unit's
-insertion delay above 300 ps at ``WC``. The run was stopped after 1,220 repair iterations,
-because with 6,705 failing endpoints it could not have finished in the time available. The
-placed database of ``hz_bank_timing`` was timed again with the reference pin, which gave input
-hold slack of +129.9 ps at ``WC`` and +59.0 ps at ``BC`` after the repair above, so most of its
-1,079 hold buffers only made up for the fixed delay.
+4.2 Data buffer macros
+----------------------
 
-4.2 Hold at the data buffer macros
-----------------------------------
+The read and write data buffers of ``hz_axi_front`` are ``hz_ram_1r1w`` instances of 512 and 576
+bits, which the small build tiles over 12 and 13 register-file macros ``fakeregfile_32x46``. Each
+macro is 6.08 by 16.8 um and has all 152 of its signal pins on one edge. The ``fakeregfile``
+Liberty files require 50 ps of hold on the write and read inputs at both corners.
 
-An earlier layout of ``hz_axi_front`` stopped in hold repair at -354 ps on the write data pins of
-the read data buffer macros, which are driven straight from the unit's input ports. The
-register-file macros require 50 ps of hold on their write data, address and enable pins at both
-corners (the ``fakeregfile`` Liberty files), so the macros' own requirement accounts for only
-50 ps of it. In that run the input delay counted from the ideal edge while the macro clock came
-after the whole insertion delay of the unit.
+With the 50 ps clock uncertainty the required time at a macro input is 100 ps after the clock
+edge, which is more than the clock-to-output of a flip-flop (51.3 ps at ``BC``) or the minimum
+input delay of 50 ps. Driven from the rising edge, each of the 2,600 macro input pins would need
+25 to 45 ps of added delay before any clock skew is counted. Both data buffers therefore set
+``FALL_INPUTS``, which holds the write enable, address and data and the read enable and address
+in flip-flops clocked on the falling edge. The macros sample them at the next rising edge, so the
+latency is that of direct inputs, and the macros' hold is met by half a clock period without
+delay buffers. The paths into the falling-edge flip-flops have half a period for setup. They start
+at registers of the unit and at the inputs from ``hz_dfi_if`` (the read data and the read select
+of the write data buffer), which take 600 ps of input delay in the unit layout.
 
-To separate the two causes, revision f2a2e19 wrote the read data buffer from a register beside
-its macros, as the write data buffer already is. The entry still turned present in the cycle of
-the DFI write, so the read latency was unchanged, and that revision passed the ``hz_axi_front``
-unit test (16 of 16 runs, ``make BUILD=build/layout COVERAGE=0 JOBS=2 unit-hz_axi_front``) and
-the 40 runs of the top-level list ``tests_core.list`` with ``COVERAGE=0``. The layout of revision
-87e1c12, which has both that register and the reference pin of section 1, showed that neither
-cause is the main one. The worst hold path before repair ran from the new register to a macro's
-write data pin. The following table gives that path at ``BC``, where it was -249.9 ps.
+The macro placer sets the macros in rows, side by side, and turns them so that the pin edges of
+neighbours often face each other. With a halo of 2 um the channel between two facing pin edges is
+4 um wide and carries the nets of 304 pins. Global routing of revision 2e90fb2 ended its 30
+congestion iterations with 29 overflows in these channels and stopped after the repair of the
+routed design. ``syn/config.mk`` gives ``hz_axi_front`` a halo of 5 um at the sides, which leaves
+channels of 10 um, and global routing then ended with no overflow. The following table gives the
+hold repair of clock tree synthesis in that layout, at ``BC`` with estimated parasitics.
 
-=========================================  ==========
-Point                                      Time (ps)
-=========================================  ==========
-Register clock pin (five buffers)          259.7
-Data at the macro pin                      312.4
-Macro clock pin (three buffers)            462.4
-Required, with 50 ps uncertainty and hold  562.4
-=========================================  ==========
+=====================================  ==================================
+Figure                                 ``hz_axi_front``, revision 2e90fb2
+=====================================  ==================================
+Endpoints failing hold before repair   3,946
+Worst hold slack before repair         -19.3 ps (``u_wr/beat_data_r``)
+Hold buffers inserted                  4,130
+Worst hold slack after repair          +5.0 ps
+=====================================  ==================================
 
-The clock tree synthesis of the flow builds one tree for the 50 macro clock pins and another for the
-6,725 flip-flops, and the leaf buffer of the macro tree that drives this macro takes 285.7 ps alone.
-The clock latencies of the unit span 320 to 600 ps at ``WC`` and 230 to 463 ps at ``BC``, with macro
-clock pins at both ends, and this macro sees the clock 203 ps after the register at ``BC``. Paths
-from flip-flops into the macros therefore fail hold whether or not a register stands in front of
-them, so the register was removed again and the final RTL is that of the earlier revisions. Two
-clock tree settings for the macro sinks, clusters of one macro pin and clusters of two with balanced
-levels (``CTS_ARGS`` on the command line, from the placement of revision 87e1c12), made the worst
-slack before repair -308.9 ps and were not kept.
-
-The layout of the final RTL (revision 5f3e8dc) showed that the macros' own hold requirement is now
-the larger cause. The ``fakeregfile`` Liberty files give no clock tree path delay for ``wclk`` and
-``rclk``, so clock tree synthesis treats the macro clock pins as sinks without insertion delay,
-builds them a tree of their own and balances it against the flip-flops. In that placement the macro
-clock pins saw the clock from 233.6 to 294.7 ps at ``BC`` and the flip-flops from 252.5 to
-295.7 ps, so the macro tree was no longer late as a whole. Single macros still saw the clock up to
-49 ps after the flip-flop that the input delay refers to.
-
-Even without skew, the 50 ps hold of a macro input and the 50 ps clock uncertainty put the required
-time 100 ps after the clock edge. The write data of the write data buffer comes from flip-flops with
-a clock-to-output of 51.3 ps at ``BC``, and that of the read data buffer from input ports with 50 ps
-of minimum input delay and a port buffer of about 21 ps. These pins therefore need about 45 ps and
-25 ps of added delay before any skew is counted. The 25 macros have 2,600 input pins besides their
-clocks, and 1,103 of them failed hold at ``BC`` before repair. With the default tree, hold repair
-inserted 8,637 ``BUFx2`` buffers of about 16 ps each and stopped at its buffer limit (RSZ-0060) with
--31.9 ps left (section 4.1).
-
-The following table gives the clock tree settings that were tried on that placement. Each was run
-as clock tree synthesis alone on the placed database of revision 5f3e8dc, with the options added to
-those of the flow, and timed at ``BC`` with estimated parasitics before hold repair. The failing
-endpoints are those of the whole unit.
-
-==============================================================  ==============  ==============  ==========  =========
-Options                                                         Macro clock     Flip-flop       Worst hold  Failing
-                                                                pins (ps)       clock (ps)      (ps)        endpoints
-==============================================================  ==============  ==============  ==========  =========
-none (the flow's own)                                           233.6 to 294.7  252.5 to 295.7  -74.2       1,607
-``-no_insertion_delay``                                         232.9 to 351.0  225.3 to 304.5  -143.4      1,575
-``-macro_clustering_size 2 -macro_clustering_max_diameter 20``  231.1 to 347.5  252.7 to 295.9  -126.0      1,627
-``-macro_clustering_max_diameter 20``                           250.2 to 301.2  245.7 to 288.9  -93.7       1,599
-``-sink_clustering_size 10 -sink_clustering_max_diameter 25``   249.2 to 310.3  260.4 to 295.8  -81.3       1,240
-==============================================================  ==============  ==============  ==========  =========
-
-One tree for all sinks put up to eight macro clock pins of 25 fF each on one leaf buffer, with a
-slew of 327 ps. A cluster per macro left the upper levels of the macro tree with long unbuffered
-wires. Smaller flip-flop clusters made the flip-flop tree later, but the tool then inserted a delay
-buffer of about 90 ps in front of the macro tree to balance the two, and
-``-delay_buffer_derate 0`` gave the same tree and the same figures. No setting brought the macro
-clock pins the 25 to 45 ps ahead of the flip-flops that their inputs need, so the flow's own tree
-is kept.
-
-The fix is in hold repair. ``HB4xp67``, the platform's hold buffer, gives about 38 ps at ``BC`` for
-1.4 times the area of ``BUFx2``, and hold repair chooses its buffer by delay per area. The platform
-keeps it on the dont-use list with the other cells of fractional drive, so ``syn/config.mk`` takes
-it off that list for ``hz_axi_front`` alone. On the clock tree of the first row above, hold repair
-then inserted 6,125 buffers and left every endpoint with +5.0 ps or more before the final
-legalization, and +2.0 ps after it. With the cell allowed, the flow also used it for all 2,612 port
-buffers. On the worst path from an input port to an output port the two port buffers then took
-204 ps at ``WC``, and its setup slack was -10.9 ps after clock tree synthesis in revision c23b4fe.
-``syn/config.mk`` therefore keeps the port buffers at ``BUFx2`` for this unit.
-
-The hold buffers sit beside the read data buffer macros on the write data nets from the input
-ports, and global routing of revision 12128a1 ended its 30 congestion iterations with 91 overflows
-there, which stops the flow. ``syn/config.mk`` therefore lets global routing finish with them
-(``-allow_congestion``) for this unit, and the detailed router must clear them, as the router DRC
-count of the check in section 4 requires.
+The failing endpoints are registers of the unit. ``HB4xp67``, the platform's hold buffer, gives
+about 38 ps at ``BC`` for 1.4 times the area of ``BUFx2``, and hold repair chooses its buffer by
+delay per area. The platform keeps it on the dont-use list with the other cells of fractional
+drive, so ``syn/config.mk`` takes it off that list for ``hz_axi_front`` and the whole small build.
+With the cell allowed, the flow also used it for all 2,612 port buffers, and the two port buffers
+on the worst path from an input port to an output port took 204 ps at ``WC``, so the port buffers
+stay at ``BUFx2``.
 
 4.3 Layout results
 ------------------
 
 The runs were made with the flow commands of ``syn/run_pnr.sh`` on a copy of the named revision,
-with two or three threads each, up to five runs at a time beside ``.ci/run`` on the machine's
-eight cores and 23 GB.
+with two or three threads each and several runs at a time on the machine's eight cores and 23 GB.
+No complete ``make pnr`` of one revision has been run: the whole small build and the layouts of
+``hz_axi_front`` and ``hz_refresh`` were run on the final RTL, and the other units keep their
+layouts of earlier revisions whose RTL of the unit is the same as in the final RTL.
 
-The placement step on the whole small build of revision 4e4651a, the final RTL, passed
+The placement step on the whole small build of revision eb2b72f, the final RTL, passed
 ``scripts/check_pnr.py --placed``. The following table gives its figures, with placement
 parasitics and the propagated clock after clock tree synthesis.
 
 =================================  ==================
 Check                              Whole small build
 =================================  ==================
-Revision                           4e4651a
-Cells after synthesis              160,501
-Hold buffers of clock tree step    8,562
-Setup slack, slow corner (WC)      +6.9 ps
-Hold slack, slow corner (WC)       +22.5 ps
-Setup slack, fast corner (BC)      +724.3 ps
-Hold slack, fast corner (BC)       +2.5 ps
+Revision                           eb2b72f
+Cells after synthesis              162,156
+Hold buffers of clock tree step    6,547
+Setup slack, slow corner (WC)      +9.3 ps
+Hold slack, slow corner (WC)       +19.9 ps
+Setup slack, fast corner (BC)      +681.8 ps
+Hold slack, fast corner (BC)       +5.0 ps
 =================================  ==================
 
-The worst setup path runs from the input port ``i_axi_awlen`` through the AW admission logic of
+The worst setup path runs from the input port ``i_axi_awlen`` through the AW decision of
 ``hz_axi_front`` to the output port ``o_axi_awready``, within the 600 ps port budgets of the top.
-The worst hold paths end at the read data registers of ``hz_dfi_if`` ahead of the read data
-buffer. This step stops
-after clock tree synthesis, so its wires are estimates from placement and it has no routing check.
+The worst hold paths end at registers of ``hz_csr``, ``hz_bank_timing`` and ``hz_prac`` at
+``BC``, each at the 5 ps margin of the repair. This step stops after clock tree synthesis, so its wires are estimates from placement
+and it has no routing check.
 
-The following table gives the unit layouts on the final RTL that passed every check of
-``scripts/check_pnr.py``, with the cells counted after synthesis.
+The following tables give the unit layouts, which passed every check of ``scripts/check_pnr.py``,
+with the cells counted after synthesis.
 
-=================================  ================  ================  ================  ================
-Check                              ``hz_refresh``    ``hz_prac``       ``hz_sched``      ``hz_csr``
-=================================  ================  ================  ================  ================
-Revision                           8c69ccd           4e4651a           401674b           60230b6
-Cells after synthesis              4,779             11,967            17,950            28,289
-Hold buffers of clock tree step    52                1,112             40                907
-Signal nets routed                 4,918 of 4,918    13,384 of 13,384  18,659 of 18,659  28,387 of 28,387
+=================================  ==================  ================  ================  ================
+Check                              ``hz_axi_front``    ``hz_refresh``    ``hz_prac``       ``hz_sched``
+=================================  ==================  ================  ================  ================
+Revision                           2e90fb2             eb2b72f           4e4651a           401674b
+Cells after synthesis              39,496              4,832             11,967            17,950
+Hold buffers of clock tree step    4,130               43                1,112             40
+Signal nets routed                 47,841 of 47,841    4,973 of 4,973    13,384 of 13,384  18,659 of 18,659
+Router DRC violations              0                   0                 0                 0
+Setup slack, slow corner (WC)      +64.2 ps            +344.6 ps         +1,045.6 ps       +277.8 ps
+Hold slack, slow corner (WC)       +23.7 ps            +17.6 ps          +24.6 ps          +26.7 ps
+Setup slack, fast corner (BC)      +740.2 ps           +1,363.4 ps       +1,308.3 ps       +1,309.8 ps
+Hold slack, fast corner (BC)       +3.9 ps             +4.2 ps           +10.5 ps          +2.6 ps
+=================================  ==================  ================  ================  ================
+
+=================================  ================  ================  ================  ==================
+Check                              ``hz_csr``        ``hz_req_queue``  ``hz_dfi_if``     ``hz_bank_timing``
+=================================  ================  ================  ================  ==================
+Revision                           60230b6           8c69ccd           87e1c12           586b792
+Cells after synthesis              28,289            35,461            5,012             17,047
+Hold buffers of clock tree step    907               92                813               1,079
+Signal nets routed                 28,387 of 28,387  35,875 of 35,875  10,530 of 10,530  17,792 of 17,792
 Router DRC violations              0                 0                 0                 0
-Setup slack, slow corner (WC)      +359.0 ps         +1,045.6 ps       +277.8 ps         +696.2 ps
-Hold slack, slow corner (WC)       +27.5 ps          +24.6 ps          +26.7 ps          +26.5 ps
-Setup slack, fast corner (BC)      +1,351.5 ps       +1,308.3 ps       +1,309.8 ps       +1,363.3 ps
-Hold slack, fast corner (BC)       +4.1 ps           +10.5 ps          +2.6 ps           +5.5 ps
-=================================  ================  ================  ================  ================
+Setup slack, slow corner (WC)      +696.2 ps         +907.8 ps         +1,155.0 ps       +830.3 ps
+Hold slack, slow corner (WC)       +26.5 ps          +55.7 ps          +19.0 ps          +65.6 ps
+Setup slack, fast corner (BC)      +1,363.3 ps       +1,363.7 ps       +1,362.3 ps       +1,583.0 ps
+Hold slack, fast corner (BC)       +5.5 ps           +4.0 ps           +0.3 ps           +6.1 ps
+=================================  ================  ================  ================  ==================
 
-The RTL of ``hz_refresh`` and ``hz_req_queue`` is the same in revision 8c69ccd as in the final
-RTL, that of ``hz_csr`` and of the packages it uses is the same in revision 60230b6, and that of
-``hz_sched`` and its packages is the same in revision 401674b. ``hz_prac`` was laid out on the
-final RTL. Neither of the two new layouts is an ECO, and no ECO or metal-change script exists. ``hz_dfi_if`` and ``hz_bank_timing``, whose RTL has not changed since, keep their layouts of
-revisions 87e1c12 and 586b792, which passed the same checks. ``hz_bank_timing`` was laid out with
-an earlier input delay constraint and was timed again with ``syn/signoff.tcl`` after reading the
-current ``syn/constraint.sdc``.
-
-=================================  ================  ================
-Check                              ``hz_dfi_if``     ``hz_bank_timing``
-=================================  ================  ================
-Revision                           87e1c12           586b792
-Cells after synthesis              5,012             17,047
-Hold buffers of clock tree step    813               1,079
-Signal nets routed                 10,530 of 10,530  17,792 of 17,792
-Router DRC violations              0                 0
-Setup slack, slow corner (WC)      +1,155.0 ps       +830.3 ps
-Hold slack, slow corner (WC)       +19.0 ps          +65.6 ps
-Setup slack, fast corner (BC)      +1,362.3 ps       +1,583.0 ps
-Hold slack, fast corner (BC)       +0.3 ps           +6.1 ps
-=================================  ================  ================
-
-``hz_req_queue`` of revision 8c69ccd also passed every check: 35,461 cells after synthesis, 92 hold
-buffers, 35,875 of 35,875 signal nets routed, no router DRC violation, setup +907.8 ps and hold
-+55.7 ps at ``WC``, setup +1,363.7 ps and hold +4.0 ps at ``BC``. Its first detailed routing was
-killed by the kernel's out-of-memory handler at 8.4 GB beside three other layout runs, and the
-second ran from the global routing of the first.
-
-``hz_axi_front`` was not laid out on the final RTL. The last run, on revision dc2fd5f, repaired
-hold in clock tree synthesis and stopped in global routing (section 4.2).
+The layout of ``hz_axi_front`` was run with the settings of section 4.2 and with
+``-allow_congestion`` still among the global routing arguments of ``syn/config.mk``. That option
+acts only on overflows left after the congestion iterations, and global routing ended with none,
+so the settings now in ``syn/config.mk`` were not run again on this unit. Its RTL is the same in
+revision 2e90fb2 as in the final RTL. The RTL of ``hz_prac`` that is synthesized is the same in
+revision 4e4651a as in the final RTL, which differs only in assertions that synthesis leaves
+out. The RTL of ``hz_req_queue`` is the same in revision 8c69ccd, that of ``hz_csr`` and of the
+packages it uses in revision 60230b6, that of ``hz_sched`` and its packages in revision 401674b,
+and that of ``hz_dfi_if`` and ``hz_bank_timing`` in revisions 87e1c12 and 586b792.
+``hz_bank_timing`` was laid out with an earlier input delay constraint and was timed again with
+``syn/signoff.tcl`` after reading the current ``syn/constraint.sdc``. The first detailed routing of
+``hz_req_queue`` was killed by the kernel's out-of-memory handler at 8.4 GB beside three other
+layout runs, and the second ran from the global routing of the first. None of these layouts is an
+ECO, and no ECO or metal-change script exists.
 
 4.4 Netlist simulation
 ----------------------
 
-Both checks of ``syn/gate_sim.sh`` passed on the small-build netlist of revision 4e4651a, the
-final RTL. Every control output was known in all 64 cycles after reset from X in
-Icarus, and ``single_rw`` passed in Verilator on the same netlist. The checks ran as the first
-step of ``make pnr``, run with the same commands on a copy of that revision.
+Both checks of ``syn/gate_sim.sh`` passed on the small-build netlist of revision eb2b72f, the
+final RTL. Every control output was known in all 64 cycles after reset from X in Icarus, and
+``single_rw`` passed in Verilator on the same netlist, with the falling-edge flip-flops of the
+data buffers. The checks ran as the first step of ``make pnr``, run with the same commands on a
+copy of that revision.

@@ -93,13 +93,18 @@ scripts.
 | `make formal` | SymbiYosys proofs at the small sizes and the harness simulations |
 | `make model` | Murphi models (outside CI) |
 | `make synth` | full-size synthesis and slow-corner timing (outside CI) |
-| `make pnr` | small build: netlist simulations, placement of the whole build with its clock tree timed at both corners, and layout of each unit with its sign-off checks (outside CI) |
+| `make pnr` | small build: netlist simulations, placement of the whole build with its clock tree timed at both corners, and layout of each of the eight units with its sign-off checks, one flow at a time (outside CI) |
 
 The test binaries are built with coverage, so `make coverage` reads the data of the preceding
 `make test` and runs it first only when there is none. `COVERAGE=0` builds them without it.
 The build define `HZ_REDUCED` selects the small sizes of `hz_pkg` (8 domains, 2 bank groups of
 2 banks per rank, 16 read and 8 write entries), which `make formal` and `make pnr` use and
 `make test` runs for the tests of `dv/tb/small_build.list`.
+The small build is over 160,000 cells, above the 40,000 that one layout run can take, so
+`make pnr` places it whole with its clock tree, without routing, and lays out each unit of
+`hz_ddr5_mc` alone to the routed sign-off checks (Synthesis and timing, section 4). `PNR_JOBS=2`
+runs two flows at a time where the machine has more than 24 GB, and `PNR_UNITS` and `PNR_WHOLE=0`
+select the runs.
 
 CI runs `bash .ci/run`, which installs the Debian packages it needs, starts `make formal` in the
 background and then calls `make lint`, `make elab`, `make test`, `make coverage` and
@@ -140,18 +145,18 @@ Synthesis and layout rows name the revision whose RTL they hold.
 | Periodic RFM cycles with and without an attacker, with quotas, and with an ALERT in periodic mode | identical | identical | `make test`, `prd_determinism` seeds 1, 2, `prd_quiet_act`, `quota_determinism` | 0b98989 |
 | A spy's ACT cycles while a victim activates the spy's bank 0, 1, 2 and 5 times per period | identical | identical | `make test`, `prd_noninterference` | 0b98989 |
 | Activations per (domain, bank) per interval, ACTs around the boundary included | exact | never above the budget | `make test`, `budget_word` seeds 1, 2, `budget_boundary`, `budget_edge_sweep`, `budget_edge_random` seeds 1, 2 | 0b98989 |
-| Full-size synthesis, worst slack at the slow corner before placement | +454.4 ps (`hz_axi_front`), every unit non-negative, `hz_sched` +529.6 ps | non-negative at 2857 ps | `make synth` | 4e4651a (final RTL) |
-| Full-size synthesis, size | 760,631 cells, 50,155 flip-flops, 23 register-file macros | none | `make synth` | 4e4651a (final RTL) |
-| Small build (`HZ_REDUCED`) placed whole with its clock tree, setup and hold at WC and BC with placement parasitics | WC setup +6.9 ps and hold +22.5 ps, BC setup +724.3 ps and hold +2.5 ps, 160,501 cells | no negative slack at 2857 ps | placement step of `make pnr` | 4e4651a (final RTL) |
-| Small build netlist leaving reset from X, control outputs known, and `single_rw` on it | known in all 64 cycles checked, pass | every cycle, pass | netlist step of `make pnr` (`syn/gate_sim.sh`) | 4e4651a (final RTL) |
-| Small build layout of `hz_refresh`: nets routed, router DRC, setup and hold at WC and BC | 4,918 of 4,918, 0, WC setup +359.0 ps and hold +27.5 ps, BC setup +1,351.5 ps and hold +4.1 ps | all routed, none, no negative slack | layout step of `make pnr` with `PNR_UNITS=hz_refresh` | 8c69ccd, unit RTL as final |
-| Small build layout of `hz_prac`, the same checks | 13,384 of 13,384, 0, WC setup +1,045.6 ps and hold +24.6 ps, BC setup +1,308.3 ps and hold +10.5 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_prac` | 4e4651a (final RTL) |
+| Full-size synthesis, worst slack at the slow corner before placement | +414.5 ps (`hz_axi_front`), every unit non-negative, `hz_sched` +529.6 ps | non-negative at 2857 ps | `make synth` | eb2b72f (final RTL) |
+| Full-size synthesis, size | 761,741 cells, 51,269 flip-flops, 23 register-file macros | none | `make synth` | eb2b72f (final RTL) |
+| Small build (`HZ_REDUCED`) placed whole with its clock tree, setup and hold at WC and BC with placement parasitics | WC setup +9.3 ps and hold +19.9 ps, BC setup +681.8 ps and hold +5.0 ps, 162,156 cells | no negative slack at 2857 ps | placement step of `make pnr` | eb2b72f (final RTL) |
+| Small build netlist leaving reset from X, control outputs known, and `single_rw` on it | known in all 64 cycles checked, pass | every cycle, pass | netlist step of `make pnr` (`syn/gate_sim.sh`) | eb2b72f (final RTL) |
+| Small build layout of `hz_axi_front`: nets routed, router DRC, setup and hold at WC and BC | 47,841 of 47,841, 0, WC setup +64.2 ps and hold +23.7 ps, BC setup +740.2 ps and hold +3.9 ps | all routed, none, no negative slack | layout step of `make pnr` with `PNR_UNITS=hz_axi_front` | 2e90fb2, unit RTL as final |
+| Small build layout of `hz_refresh`, the same checks | 4,973 of 4,973, 0, WC setup +344.6 ps and hold +17.6 ps, BC setup +1,363.4 ps and hold +4.2 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_refresh` | eb2b72f (final RTL) |
+| Small build layout of `hz_prac`, the same checks | 13,384 of 13,384, 0, WC setup +1,045.6 ps and hold +24.6 ps, BC setup +1,308.3 ps and hold +10.5 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_prac` | 4e4651a, synthesized unit RTL as final |
 | Small build layout of `hz_csr`, the same checks | 28,387 of 28,387, 0, WC setup +696.2 ps and hold +26.5 ps, BC setup +1,363.3 ps and hold +5.5 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_csr` | 60230b6, unit RTL as final |
 | Small build layout of `hz_sched`, the same checks | 18,659 of 18,659, 0, WC setup +277.8 ps and hold +26.7 ps, BC setup +1,309.8 ps and hold +2.6 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_sched` | 401674b, unit RTL as final |
 | Small build layout of `hz_req_queue`, the same checks | 35,875 of 35,875, 0, WC setup +907.8 ps and hold +55.7 ps, BC setup +1,363.7 ps and hold +4.0 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_req_queue` | 8c69ccd, unit RTL as final |
 | Small build layout of `hz_dfi_if`, the same checks | 10,530 of 10,530, 0, WC setup +1,155.0 ps and hold +19.0 ps, BC setup +1,362.3 ps and hold +0.3 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_dfi_if` | 87e1c12, unit RTL as final |
 | Small build layout of `hz_bank_timing`, the same checks, timed again with the current constraints | 17,792 of 17,792, 0, WC setup +830.3 ps and hold +65.6 ps, BC setup +1,583.0 ps and hold +6.1 ps | as above | layout step of `make pnr` with `PNR_UNITS=hz_bank_timing`, then `syn/signoff.tcl` | 586b792, unit RTL as final |
-| Small build layout of `hz_axi_front` | not met: not laid out on the final RTL, and the last run, on earlier RTL, stopped in global routing | as above | layout step of `make pnr` with `PNR_UNITS=hz_axi_front` | 12128a1 and dc2fd5f |
 
 The 350 MHz result of the small build is the placement step: it times the whole build with one
 clock tree, so the paths that cross units, such as the read allocation path from `hz_req_queue`
@@ -244,15 +249,31 @@ of the suite fails on.
   another domain has a free pair, a second one is dropped, and if the first one's pair is held
   later the request waits for another candidate or a released pair (Hazelton-DMC interface
   specification, section 3.5).
-- Layout of the final RTL is shown for `hz_refresh`, `hz_prac`, `hz_sched`, `hz_req_queue` and
-  `hz_csr`, and `hz_dfi_if` and `hz_bank_timing` keep their layouts of unchanged RTL (Synthesis and
-  timing, section 4.3). The detailed routing of
-  `hz_req_queue` needs about 10 GB, so beside three other layouts its first run was killed by the
-  kernel's out-of-memory handler. `hz_axi_front` has no layout: its 2,600 macro input pins need 25 to 45 ps of added delay each for the macros' 50 ps hold and the 50 ps clock
-  uncertainty, and the last run, on earlier RTL, repaired hold with the platform's hold buffer
-  `HB4xp67` but stopped in global routing, congested beside the read data buffer macros
-  (Synthesis and timing, section 4.2). `hz_dfi_if` ends with +0.3 ps of hold at BC and `hz_sched`
-  with +2.6 ps, and the placed whole build with +6.9 ps of setup at WC.
+- No complete `make pnr` of one revision has been run. The whole small build and the layouts of
+  `hz_axi_front` and `hz_refresh` were run on the final RTL, and the other six units keep their
+  layouts of earlier revisions with the same unit RTL (Synthesis and timing, section 4.3). The
+  layout of `hz_axi_front` was run with `-allow_congestion` still among its global routing
+  arguments, which acts only on overflows and met none, and was not run again after that option
+  was removed. One flow at a time, as `make pnr` runs by default, was not timed end to end. The
+  placed whole build ends with +9.3 ps of setup at WC, on the AW decision from `i_axi_awlen` to
+  `o_axi_awready`, `hz_dfi_if` with +0.3 ps of hold at BC, `hz_sched` with +2.6 ps and
+  `hz_axi_front` with +3.9 ps.
+- In periodic mode a scheduled REFab waits while the other rank is in a refresh. The first
+  scheduled REFab of rank 0 after a switch to periodic mode can therefore wait for a demand
+  refresh of rank 1 decided before the switch, so its cycle depends on traffic and PRD_LATE is not
+  set, when floor(tREFI / 8) + 1 is shorter than that refresh's window (tREFI below 824 nCK at
+  the default timing, Refresh, RFM and ALERT Back-Off, section 6.1). No test reaches this case.
+- The least P and tREFI of section 6.1 of Refresh, RFM and ALERT Back-Off (732 cycles at the
+  default timing with four RFMs) are a sufficient bound, not the exact limit. The top-level
+  `maint_prd_ref_window` seed 1 and `maint_prd_ref_reenable` run the grid of tREFI 682 with four
+  RFMs, below it, and pass.
+- The model of scheduled commands in the `hz_refresh` unit testbench orders an RFMab slot before a
+  REFab slot of the same rank in the same cycle, while the design and section 6.1 issue the REFab
+  first. No listed unit test has such a pair.
+- The ALERT-to-RFM rules of Refresh, RFM and ALERT Back-Off, section 3.2, hold only for tRFC1,
+  tRFCsb and tRFM of 8 cycles or more, and the checkers are off outside that range. The scaled
+  timing set of the formal harness is outside it, so the harness simulation does not check them
+  (Formal verification, section 6).
 - The per-rank ALERT check of the DRAM model takes the first refresh unit of a rank after the
   episode start as forced, because the command bus does not show whether the controller held a
   forced claim (tb_dram DDR5 subchannel model, section 4.3).
@@ -274,10 +295,12 @@ of the suite fails on.
 - The specification does not say how the starvation wait of a held entry counts when a younger
   request of its own pair takes the pair's budget. `order_held_write` counts the wait from the
   release only in intervals where an older request of the pair used the budget.
-- `a_request_pair` and the top-level `limits_stop_bound` cover stop bounds of 38 and 63, which
-  are exempt from the 63-cycle bound. The time to the first RFM at those bounds is printed, not
-  checked. The end check of an episode while a rank holds a forced claim (Refresh, RFM and ALERT
-  Back-Off, section 3.3) has no test.
+- `a_request_pair` and the top-level `limits_stop_bound` cover stop bounds of 38 and 63, above
+  the 34 at which the 63 cycles of the requirements hold. At those stop bounds the port monitor of
+  the testbench checks the first RFM on the subchannel and `hz_refresh_alert_check` the first RFM
+  of each rank, against the bound of Refresh, RFM and ALERT Back-Off, section 3.2. The end check
+  of an episode while a rank holds a forced claim (Refresh, RFM and ALERT Back-Off, section 3.3)
+  has no test.
 - The RTL is not formatted with one Verible option set. Most files match the defaults of
   `verible-verilog-format`, the `hz_sched` files match indented port and parameter lists, and
   `hz_ddr5_mc`, `hz_pkg`, `hz_axi_front_wr`, `hz_req_queue_entry`, `hz_ram_1r1w`, `hz_fifo` and a
