@@ -107,23 +107,23 @@ first.
 4 Results
 =========
 
-The figures below come from ``make test`` and ``make coverage`` of revision 0b98989, run by
-``.ci/run`` on a clean clone on five cores of an 8-core machine. The run contains every unit and top-level test
-of the suite (703 runs). The unit tests of ``hz_bank_timing`` run without coverage (section 1), and
+The figures below come from ``make test`` and ``make coverage`` of revision 587732e, run by
+``.ci/run`` on a clean clone on an 8-core machine. The run contains every unit and top-level test
+of the suite (729 runs). The unit tests of ``hz_bank_timing`` run without coverage (section 1), and
 so do the top-level tests of the small build, whose RTL is the same. The following table gives the
 result of ``scripts/coverage.py`` on the merged file.
 
 =================  ==========  ===========  ============  =======
 Measure            Hit         Total        Excluded      Result
 =================  ==========  ===========  ============  =======
-RTL line points    586         592          76            99.0 %
-RTL branch points  767         776          98            98.8 %
+RTL line points    592         598          71            99.0 %
+RTL branch points  784         794          88            98.7 %
 Cover points       42          42           none          100 %
 =================  ==========  ===========  ============  =======
 
 Every cover point of section 3 was hit. The least covered files are ``hz_refresh_window.sv`` (6 of
 7 points), ``hz_csr.sv`` (51 of 57), ``hz_sched_elig.sv`` (16 of 17), ``hz_refresh_seq_cmd.sv`` (33
-of 34), ``hz_sched_dir.sv`` (66 of 68), ``hz_refresh_alert_check.sv`` (41 of 42),
+of 34), ``hz_sched_dir.sv`` (66 of 68), ``hz_refresh_alert_check.sv`` (60 of 62),
 ``hz_refresh_policy.sv`` (57 of 58) and ``hz_refresh_seq.sv`` (121 of 123). The points not hit are
 listed at the end of ``build/coverage/report.txt``. Six are in the functions of ``hz_csr.sv`` that
 give the width and position of each timing register, which are evaluated at elaboration, and one is

@@ -114,8 +114,9 @@ background and then calls `make lint`, `make elab`, `make test`, `make coverage`
 
 Each row of the following table gives one measured figure, the target of the requirements, the
 make target that measured it and the revision it was measured on. The figures of `make test` are
-those of the run of `.ci/run` on a clean clone of revision 0b98989, whose RTL and tests are those of
-this revision. Runs by hand used the simulation binary of `make test`, built without coverage.
+those of the run of `.ci/run` on a clean clone of revision 0b98989, and the run of `.ci/run` on a
+clean clone of revision 587732e, whose RTL and tests are those of this revision, printed the same
+figure for every row of `make test` seeds in the table. Runs by hand used the simulation binary of `make test`, built without coverage.
 Those of `attack_bursts` seeds 1 to 40 used revision 3c548cc, whose RTL differs from this revision
 only in the 65 unloaded registers of the quota unit's lag, and gave the same figure on every seed
 as revision a46b04d, which lacks the activation lag. The other runs by hand used revision d92b72b,
@@ -164,19 +165,19 @@ through `hz_axi_front` back into `hz_req_queue`, and hold between units are chec
 unit layouts take every port at a fixed budget of 600 ps, which does not add up on such paths, so
 they show routing, router DRC and the timing inside each unit, not the clock of the whole block.
 The synthesis and layout figures are those of Synthesis and timing, sections 2 and 4.3.
-`.ci/run` on a clean clone of revision 65a85e5 took 34.5 minutes of wall time on an 8-core machine
-with no other work beside it, above the CI aim of 30 minutes. `make formal` runs in the background
-from the start and ends last, because `sched:wait3_cover` alone took 1,875 s in that run. The
+`.ci/run` on a clean clone of revision 587732e took 26.3 minutes of wall time on an 8-core machine
+with no other work beside it, within the CI aim of 30 minutes. `make formal` runs in the background
+from the start and ends last, because `sched:wait3_cover` alone took 1,438 s in that run. The
 following table gives each stage as `.ci/run` printed it.
 
 | Stage | Wall time | Result |
 |---|---|---|
-| `make lint` | 32 s | pass, full size and small build |
+| `make lint` | 28 s | pass, full size and small build |
 | `make elab` | 25 s | pass |
-| `make test` | 16.6 min | 699 passed, 0 failed, 4 known failures (the closing count of `scripts/summary.py`) |
-| `make coverage` | 14 s | 99.0 percent of lines (586 of 592) and 98.8 percent of branches (767 of 776) of `rtl/`, all 42 cover points hit (Coverage, section 4) |
-| `make mutants` | 11.7 min | 29 of the 30 planted faults killed, M27 survived and waived as equivalent (`dv/mutants/waivers.txt`) |
-| `make formal` (in the background from the start) | 34.5 min or less | 9 tasks and simulations passed, `sched:head` and `sched:wait3_cover` failed and are known issues |
+| `make test` | 12.7 min | 725 passed, 0 failed, 4 known failures (the closing count of `scripts/summary.py`) |
+| `make coverage` | 15 s | 99.0 percent of lines (592 of 598) and 98.7 percent of branches (784 of 794) of `rtl/`, all 42 cover points hit (Coverage, section 4) |
+| `make mutants` | 9.5 min | 29 of the 30 planted faults killed, M27 survived and waived as equivalent (`dv/mutants/waivers.txt`) |
+| `make formal` (in the background from the start) | 26.3 min or less | 9 tasks and simulations passed, `sched:head` and `sched:wait3_cover` failed and are known issues |
 
 ## Known issues
 
